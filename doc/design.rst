@@ -1,0 +1,137 @@
+Lindsborg-LBIST design
+======================
+
+This page describes how the block is built inside. What is seen at the ports
+and registers is specified in the interface specification, and this page does
+not repeat it. Read that first.
+
+Units
+-----
+
+``lb_core`` holds every unit and is shared by both builds. ``lb_field`` ties
+off the manufacturing start. ``lb_mfg`` adds the TAP, the JTAG bridge, the
+decompressor, the compactor and the signature store.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - unit
+     - job
+   * - lb_acc
+     - APB4 slave and register file. The program registers reset to ``CFG.post``.
+   * - lb_seq
+     - start arbitration, periodic timer, configuration check, pattern and
+       interval counters, weight schedule, the pattern descriptor, golden
+       compare, status, fail lock and POST retry
+   * - lb_pwr
+     - PMU synchronizers, request and grant, timeout, kill path, the CUT control
+       output flops (test mode, scan enable, clock enables, reset), isolation
+       and the exit sequence
+   * - lb_occ
+     - cycle counters of the pattern period and every timing strobe
+   * - lb_prpg
+     - 64-bit PRPG, phase shifter, weighting and the weighting register
+   * - lb_hold
+     - hold LFSR and hold decision register, the chain-input register
+       (``cut_req.si``) and the scan-output gate flop (``cut_req.so_gate``)
+   * - lb_cmp
+     - chain-output register, length and X masks, MISR, interval signatures
+
+Wrappers: ``lb_sync`` (two-flop synchronizer), ``lb_rst_sync`` (asynchronous
+assert, synchronous release), ``lb_iso_cell`` (output clamp) and
+``lb_clk_gate`` (latch-based clock gate). The seed, weight, mask and golden
+tables are flops, because none is large enough for a RAM macro.
+
+Timing strobes
+--------------
+
+``lb_occ`` works one cycle ahead of the ports. Each of its outputs is a flop,
+and a strobe high in cycle t makes its consumer's flop change at edge t+1, so
+the effect is seen in cycle t+1. Cycle numbers below are those of the
+interface specification (cycle 0 is the first test-mode cycle, T0(p) is the
+first cycle of load p and Ts = T0(p) + s·D is the first cycle of shift period
+s).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - strobe
+     - high in cycle
+     - consumer action
+   * - ``run_start`` (lb_pwr)
+     - −1
+     - lb_occ starts, lb_hold clears ``si`` and engages ``so_gate``, lb_pwr raises test mode in cycle 0
+   * - ``prep``
+     - T0(p) − 3, p = 0..N
+     - lb_prpg, lb_hold and lb_cmp take the pattern descriptor ``pat`` (reseed, weight set, unload fields)
+   * - ``advance``
+     - Ts − 2
+     - weighting register and hold decision register load from the current LFSR states, and both LFSRs step
+   * - ``shift_load``
+     - Ts − 1
+     - chain-input register loads (``si`` changes in Ts), chain-output register samples ``so``
+   * - ``se_next``, ``clk_en_*_next``
+     - t − 1
+     - lb_pwr output flops take them for cycle t, unless killed
+   * - ``so_release``, ``so_engage``
+     - one cycle before the change
+     - lb_hold's gate flop
+   * - ``unload_done``
+     - X0 − 1
+     - lb_pwr starts the exit, lb_hold clears ``si`` and ``so_gate``
+
+For load 0, ``prep`` is in cycle 21, ``advance`` in 22 and ``shift_load`` in 23.
+The PRPG is loaded with the seed at edge T0 − 2, the weighting register takes
+f(S_0) at edge T0 − 1 while the PRPG steps to S_1, and ``si`` shows the bit of
+shift 0 from T0. The pattern consumes exactly L steps.
+
+Pattern descriptor
+------------------
+
+``lb_seq`` keeps ``pat`` (``lb_pat_t``) and the values selected for it
+(``pat_seed``, ``pat_hold_seed`` and ``pat_unload_mask``) stable in flops
+before each ``prep``, and updates them for the next load in the cycles after
+it. The load side names the pattern being loaded (``reseed`` on the first
+pattern of an interval, ``interval``, ``wset``, and ``final_load`` for the
+final unload). The unload side names the pattern being unloaded
+(``unload_valid`` is clear on load 0, ``unload_first`` clears the MISR,
+``unload_last`` produces a signature). The shortest pattern period is 11
+cycles, so there is time for the counters and the schedule.
+
+``final_load`` is also read by ``lb_occ`` during the load, to end the run with
+``unload_done`` instead of a window.
+
+Signature compare
+-----------------
+
+``lb_cmp`` absorbs each sample in the cycle after ``shift_load`` and raises
+``sig_valid`` for one cycle after the last sample of an unload marked
+``unload_last``. ``lb_seq`` compares the signature with the golden value of
+that interval, preselected at ``prep``, and records the result in the next
+cycle. The final interval is therefore recorded by cycle X0, well before the
+isolation decision in cycle X0 + RERESET + ISO_HOLD − 1.
+
+``keep_isolation`` from ``lb_seq`` tells ``lb_pwr`` whether isolation must stay
+on at the end of the current power window: it is the fail lock, except that a
+run that completes with no mismatch will clear the lock at its DONE.
+
+Kill path
+---------
+
+``pmu_abort`` and ``pmu_gnt`` each pass an ``lb_sync``. While armed (from the
+grant until ``pmu_req`` falls) the synchronized abort, or the synchronized
+grant low, feeds the D inputs of the CUT control output flops in ``lb_pwr``
+directly, with no other register between. ``kill`` is also given to the other
+units as a registered level, which stops ``lb_occ`` and clears ``lb_hold``.
+``lb_cmp`` and the compare in ``lb_seq`` are not stopped, so a signature whose
+last sample was taken is still compared.
+
+Clock gating
+------------
+
+``lb_prpg``, ``lb_hold`` and ``lb_cmp`` run on ``clk_data``, gated by
+``run_active`` from ``lb_seq``. ``run_active`` rises when a start is accepted
+and falls when DONE is set, so the gate is open well before ``run_start`` and
+until after the exit has cleared ``si`` and ``so_gate``.

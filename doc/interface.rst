@@ -1,0 +1,619 @@
+Lindsborg-LBIST interface specification
+=======================================
+
+Lindsborg-LBIST tests the logic of an implantable neurostimulator chip (the CUT)
+with weighted pseudo-random patterns. It loads 32 scan chains of up to 256 cells,
+captures with launch-on-capture pulses in two clock domains, compacts the
+responses into a 64-bit MISR and compares one signature per interval with a
+golden value. It runs only inside a power window that the PMU grants, and the
+stimulation outputs are clamped to safe values from the grant until after the
+CUT has been reset again.
+
+This page states everything that can be seen at the ports and registers of the
+field build (``lb_field``). Every number that a testbench needs is given here,
+and where two requests meet on one register or resource the outcome is stated.
+Cycle numbers count rising edges of ``clk``. "Cycle t" is the clock period that
+begins at edge t, and a flop output that "changes in cycle t" took its new value
+at edge t.
+
+Ports
+-----
+
+``lb_field`` takes one configuration struct (``CFG`` of type ``lb_cfg_t``) and
+the request and response struct types of the APB and CUT interfaces as type
+parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - functional clock, also the CUT core-domain clock (600 MHz)
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset of the ``clk`` domain, released synchronously inside
+   * - ``apb_req``
+     - in
+     - struct
+     - APB4 request: ``psel``, ``penable``, ``pwrite``, ``pprot``, ``paddr[11:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``
+   * - ``apb_rsp``
+     - out
+     - struct
+     - APB4 response: ``prdata[31:0]``, ``pready``, ``pslverr``
+   * - ``irq``
+     - out
+     - 1
+     - ``STATUS.DONE`` and ``CTRL.IRQ_EN``
+   * - ``pmu_req``
+     - out
+     - 1
+     - power window request, a flop output
+   * - ``pmu_gnt``
+     - in
+     - 1
+     - power window grant, asynchronous
+   * - ``pmu_abort``
+     - in
+     - 1
+     - abort from the PMU, asynchronous
+   * - ``cut_req``
+     - out
+     - struct
+     - CUT controls, all flop outputs: ``test_mode``, ``se``, ``clk_en_core``, ``clk_en_half``, ``rst_n``, ``so_gate``, ``si[31:0]``
+   * - ``cut_rsp``
+     - in
+     - struct
+     - ``half_phase`` and ``so[31:0]`` from the CUT
+   * - ``stim_in``
+     - in
+     - ``CFG.stim_width``
+     - stimulation-driver outputs of the CUT
+   * - ``stim_out``
+     - out
+     - ``CFG.stim_width``
+     - ``stim_in``, or ``CFG.stim_safe`` while isolation is on
+   * - ``iso_active``
+     - out
+     - 1
+     - isolation is on
+   * - ``fail_lock``
+     - out
+     - 1
+     - the fail lock (``STATUS.LOCK``)
+
+``cut_rsp.half_phase`` is a ``clk``-synchronous level that is high in the cycle
+that ends on a rising edge of the half-rate clock. It alternates every cycle.
+
+The CUT's clock gates are latch-based. ``cut_req.clk_en_core`` high in cycle t
+gives the core domain a rising edge at the end of cycle t (edge t+1).
+``cut_req.clk_en_half`` high in a cycle with ``half_phase`` high gives the
+half-rate domain a rising edge at the end of that cycle. The block raises the
+half enable only in such cycles, and outside test mode the CUT's clock gates
+follow their own functional enables. ``cut_req.so_gate`` high blocks the CUT's
+flop outputs from its logic (scan-output gating). The stimulation outputs and
+isolation are clamped by ``lb_iso_cell`` instances, so ``stim_out`` follows
+``iso_active`` within the same cycle.
+
+Configuration
+-------------
+
+``lb_cfg_t`` holds the static facts of one chip and the POST program.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - meaning
+   * - ``mfg``
+     - 1 in the manufacturing build, 0 in the field build
+   * - ``post_enable``
+     - run the POST program at every release of ``rst_n``
+   * - ``chain_length[c]``
+     - length of chain c, 1 to 256 cells
+   * - ``x_source_chains``
+     - every chain that can capture an X over the longest capture (4 core pulses, then 4 half pulses)
+   * - ``stim_width``, ``stim_safe``
+     - width of the stimulation bus (1 to 32) and its safe value
+   * - ``idcode``
+     - JTAG IDCODE (manufacturing build)
+   * - ``post``
+     - reset values of every program register (``lb_prog_t``)
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Byte strobes are honoured on
+writes. Unlisted addresses, and bits not listed in a register, read as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 10 64
+
+   * - address
+     - name
+     - access
+     - fields
+   * - 0x000
+     - CTRL
+     - RW
+     - [0] START (write 1 to request a run, reads 0), [1] PERIOD_EN, [2] IRQ_EN
+   * - 0x004
+     - STATUS
+     - RO, W1C
+     - [0] BUSY, [1] DONE (W1C), [2] PASS, [3] FAIL, [4] ABORTED, [5] TIMEOUT,
+       [6] LOCK, [7] MISSED_TICK (W1C), [8] POST_PENDING, [10:9] SOURCE,
+       [15:12] ERR, [23:16] FAIL_MAP
+   * - 0x008
+     - ID
+     - RO
+     - [31:16] 0x4C42, [15:8] 0x01, [0] manufacturing build
+   * - 0x010
+     - SHIFT
+     - RW
+     - [8:0] LEN (L), [20:16] DIV (D)
+   * - 0x014
+     - WINDOW
+     - RW
+     - [7:0] LENGTH (W), [9:8] CORE_PULSES (count minus one), [11:10] HALF_PULSES
+       (count minus one), [15:12] STAGGER, [19:16] SE_LEAD, [23:20] SE_TRAIL,
+       [27:24] SE_SETTLE, [31:28] SO_RELEASE
+   * - 0x018
+     - COUNT
+     - RW
+     - [15:0] PATTERNS (P, per interval), [19:16] INTERVALS (I)
+   * - 0x01C
+     - HOLD
+     - RW
+     - [3:0] DENSITY (d)
+   * - 0x020
+     - HOLD_EN
+     - RW
+     - [31:0] hold enable per chain
+   * - 0x024
+     - SCHED01
+     - RW
+     - [15:0] RUN0, [31:16] RUN1
+   * - 0x028
+     - SCHED23
+     - RW
+     - [15:0] RUN2, [31:16] RUN3
+   * - 0x02C
+     - EXIT
+     - RW
+     - [7:0] RERESET, [15:8] ISO_HOLD
+   * - 0x030
+     - GNT_TIMEOUT
+     - RW
+     - [23:0] grant timeout in cycles, 0 waits for ever
+   * - 0x034
+     - RETRY_DELAY
+     - RW
+     - [23:0] POST retry delay in cycles
+   * - 0x038
+     - TIMER_PRESCALE
+     - RW
+     - [15:0] a timer tick every PRESCALE + 1 cycles
+   * - 0x03C
+     - TIMER_PERIOD
+     - RW
+     - [31:0] ticks between periodic starts
+   * - 0x100 + 8k
+     - SEED_LO[k]
+     - RW
+     - PRPG seed of interval k, bits [31:0] (k = 0..7)
+   * - 0x104 + 8k
+     - SEED_HI[k]
+     - RW
+     - PRPG seed of interval k, bits [63:32]
+   * - 0x140 + 4k
+     - HOLD_SEED[k]
+     - RW
+     - [15:0] hold LFSR seed of interval k
+   * - 0x160 + 4k
+     - XMASK[k]
+     - RW
+     - [31:0] X mask of interval k, bit c set masks chain c
+   * - 0x180 + 16s + 4b
+     - WPLANE[s][b]
+     - RW
+     - bit b of the weight code of each chain in set s (s = 0..3, b = 0..2), bit c for chain c
+   * - 0x200 + 8k
+     - GOLDEN_LO[k]
+     - RW
+     - golden signature of interval k, bits [31:0]
+   * - 0x204 + 8k
+     - GOLDEN_HI[k]
+     - RW
+     - golden signature of interval k, bits [63:32]
+
+Every RW register resets to its field of ``CFG.post``, so the reset state of
+the register file is the POST program. STATUS resets to zero, except that BUSY
+and POST_PENDING reset to ``CFG.post_enable``.
+
+APB behaviour
+~~~~~~~~~~~~~
+
+The slave has no wait states: ``pready`` is high in every access phase while
+the ``clk`` domain is out of reset and low while it is in reset. ``pslverr`` is
+raised, and a write has no effect, for:
+
+- an access to an unmapped address (read or write),
+- a write to any register other than CTRL while BUSY is set (the register file
+  is locked while a run is busy, reads are always allowed),
+- a write to CTRL with START set while BUSY is set, or in a cycle in which a
+  higher start source (POST) is pending. The other CTRL bits are not written
+  either.
+
+A CTRL write with START clear is accepted while busy, so that software can
+change PERIOD_EN and IRQ_EN at any time. A write to STATUS clears the W1C bits
+written with 1 (DONE, MISSED_TICK) and is refused while BUSY is set.
+
+Run control
+-----------
+
+Start sources
+~~~~~~~~~~~~~
+
+A run is started from one of four sources in fixed priority: POST, JTAG (tied
+off in the field build), APB, periodic timer. A start is accepted only when
+BUSY is clear, and a lower source that meets a higher one in the same cycle
+loses.
+
+- POST is pending from the release of ``rst_n`` when ``CFG.post_enable`` is
+  set, and again after an aborted or timed-out POST (see below). BUSY is set
+  while POST is pending, so every APB start and periodic tick in that time is
+  refused.
+- An APB start is a write of CTRL with START set. When it is accepted, BUSY
+  reads 1 from the next cycle. When it loses or arrives while busy it gets
+  ``pslverr``.
+- The periodic timer runs while PERIOD_EN is set. It counts cycles up to
+  TIMER_PRESCALE and then gives a tick, and every TIMER_PERIOD ticks it raises
+  a periodic start for one cycle. Clearing PERIOD_EN resets the timer, so the
+  first periodic start comes (TIMER_PRESCALE + 1) x TIMER_PERIOD cycles after
+  PERIOD_EN is set. A periodic start that loses or arrives while busy is
+  dropped and sets STATUS.MISSED_TICK. A TIMER_PERIOD of zero gives no start.
+
+STATUS.SOURCE gives the source of the run last accepted. At acceptance, PASS,
+FAIL, ABORTED, TIMEOUT, ERR and FAIL_MAP are cleared and DONE is cleared.
+
+Configuration check
+~~~~~~~~~~~~~~~~~~~
+
+Every accepted start first runs the configuration check, which takes exactly
+``CHECK_CYCLES`` = 16 cycles. If it fails, the run ends at once with
+STATUS.ERR set to the lowest failing code, DONE set and BUSY cleared in the
+cycle after the check. No power is requested and no output moves.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - code
+     - name
+     - refused when
+   * - 1
+     - SHIFT_DIV
+     - D < 2 or D > 16
+   * - 2
+     - SHIFT_LEN
+     - L = 0 or L > 256
+   * - 3
+     - SHORT_SHIFT
+     - L is less than the largest ``chain_length``
+   * - 4
+     - COUNT
+     - P = 0, I = 0 or I > 8
+   * - 5
+     - SCHEDULE
+     - RUN0 to RUN3 are all zero
+   * - 6
+     - FIELD
+     - STAGGER < 4, SE_LEAD, SE_TRAIL or SE_SETTLE zero, SO_RELEASE zero or
+       greater than SE_LEAD, RERESET or ISO_HOLD zero
+   * - 7
+     - WINDOW
+     - W < W_min (below)
+   * - 8
+     - ODD_WINDOW
+     - D = 2 and W odd
+   * - 9
+     - ZERO_SEED
+     - SEED[k] or HOLD_SEED[k] is zero for some k < I
+   * - 10
+     - UNMASKED_X
+     - a chain in ``CFG.x_source_chains`` is clear in XMASK[k] for some k < I
+   * - 11
+     - MODE
+     - compressed mode requested in a build without it
+
+With NC core pulses and NH half pulses the window must hold
+
+  W_min = SE_LEAD + NC + STAGGER + 2·NH + SE_TRAIL + SE_SETTLE − 1
+
+which counts one cycle of slack for the half-rate phase. At the default
+program (SE_LEAD = 4, NC = 2, STAGGER = 4, NH = 2, SE_TRAIL = 4,
+SE_SETTLE = 4) W_min is 21.
+
+Power window
+~~~~~~~~~~~~
+
+After a passing check the block waits until it has seen the synchronized
+``pmu_gnt`` and ``pmu_abort`` both low, then raises ``pmu_req``. This wait counts
+as busy, and it keeps a grant or abort left over from an earlier request, a
+timeout or a reset from being taken for a new one. The inputs pass two
+synchronizer flops, so a level at the pins is seen internally two or three
+cycles later.
+
+If the synchronized grant is seen high, isolation turns on in the next cycle
+(cycle g) and the kill path is armed. Test mode then rises in the first cycle
+after g in which ``cut_rsp.half_phase`` is high. That cycle is cycle 0 of the run.
+If no grant is seen within GNT_TIMEOUT cycles of the rise of ``pmu_req``,
+``pmu_req`` falls, STATUS.TIMEOUT and DONE are set and BUSY clears. The CUT is
+not touched.
+
+The PMU must hold ``pmu_gnt`` high until ``pmu_req`` falls, and an abort must be
+held until ``pmu_req`` falls (an abort that is shorter also works, but it must be
+at least three ``clk`` cycles long to be seen).
+
+Run length
+~~~~~~~~~~
+
+A run of N = I·P patterns, with L shift periods of D cycles and a window of W
+cycles, takes
+
+  T = T_entry + N·(L·D + W) + L·D + T_exit
+
+cycles from cycle 0 (the first cycle with ``cut_req.test_mode`` high) to the
+cycle in which STATUS.DONE reads 1, with T_entry = 24 and
+T_exit = RERESET + ISO_HOLD + 1. This holds for a passing and a failing run,
+with or without the fail lock. At the default program (L = 256, D = 4, W = 24,
+N = 4096, RERESET = ISO_HOLD = 16) the pattern term is 4,292,608 cycles and
+T = 4,293,689.
+
+Pattern timing
+--------------
+
+Cycle numbers in this section count from cycle 0 of the run. Pattern p
+(p = 0 .. N−1) starts in cycle T0(p) = 24 + p·(L·D + W), and the final unload
+starts in T0(N). Because cycle 0 has ``half_phase`` high and T_entry is even,
+``half_phase`` is high in T0(p) when p·(L·D + W) is even.
+
+Entry
+~~~~~
+
+In cycles 0 to 23 both clock enables are low, ``si`` is zero, ``so_gate`` is
+high and ``rst_n`` is high (it rises in cycle 0 if the CUT was held in reset).
+Scan enable is low up to cycle 23 − SE_SETTLE and high from cycle 24 − SE_SETTLE.
+
+Shift
+~~~~~
+
+Each load (p = 0 .. N) has L shift periods. Shift period s starts in cycle
+Ts = T0(p) + s·D and lasts D cycles.
+
+- ``si`` takes the bit of shift s in cycle Ts and keeps it to the end of the
+  period. After the last shift it keeps that value through the window.
+- Both clock enables are high in exactly one cycle of the period, the shift
+  edge cycle Te, which is Ts when ``half_phase`` is high in Ts and Ts + 1
+  otherwise. For D = 2, Te is always Ts.
+- ``se`` is high and ``so_gate`` is high.
+- The chain-output register samples ``so`` at the end of cycle Ts − 1. That
+  sample is unload sample s of pattern p − 1 (the value in the last cell of
+  each chain after s shifts of this load). The samples of load 0 are not used.
+
+No CUT clock edge coincides with a change of ``si`` (edge Ts) or a sample of
+``so`` (also edge Ts), because Te ≤ Ts + D − 2 in every period.
+
+Capture window
+~~~~~~~~~~~~~~
+
+For p < N the window is cycles T0(p) + L·D + w, w = 0 .. W−1. With NC core and
+NH half pulses:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - window cycle
+     - event
+   * - w = 0
+     - ``se`` falls
+   * - w = SE_LEAD − SO_RELEASE
+     - ``so_gate`` falls (release)
+   * - w = SE_LEAD .. SE_LEAD + NC − 1
+     - ``clk_en_core`` high (launch, then captures)
+   * - w_h0 = w_lc + STAGGER, or one more when ``half_phase`` is low there
+     - first ``clk_en_half`` pulse, where w_lc = SE_LEAD + NC − 1
+   * - w_h0 + 2j, j = 1 .. NH − 1
+     - further half pulses, the last at w_lh = w_h0 + 2·(NH − 1)
+   * - w = w_lh + 1
+     - ``so_gate`` rises (re-engaged)
+   * - w = w_lh + SE_TRAIL + 1
+     - ``se`` rises
+
+No other enable is high in the window. The core domain's launch-to-capture
+interval is one ``clk`` period, and the half domain's is one half-rate period.
+The first half edge follows the last core edge by STAGGER or STAGGER + 1
+cycles, at least two half-rate periods, so a cross-domain path is never
+captured at speed. Scan enable is low from the first to the last pulse of the
+window, and at least SE_SETTLE cycles separate its rise from the end of the
+window. With one pulse in a domain that domain gets a plain stuck-at capture.
+
+Stimulus
+~~~~~~~~
+
+The PRPG is a 64-bit LFSR in Galois form. One step is
+
+  S' = (S << 1) XOR (S[63] ? PRPG_POLY : 0)
+
+with PRPG_POLY from ``lb_const_pkg``. The state used for shift s of pattern p,
+where p counts from the first pattern of its interval k, is SEED[k] advanced
+p·L + s steps, so every pattern consumes exactly L steps. A phase shifter gives
+96 outputs, each the XOR of the three state bits in ``PRPG_TAPS``, and chain c
+gets outputs 3c, 3c+1 and 3c+2 as b0, b1 and b2. The weight code of chain c in
+the pattern's weight set selects its weighted bit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - code
+     - weight of 1
+     - bit
+   * - 0
+     - 1/8
+     - b0 AND b1 AND b2
+   * - 1
+     - 1/4
+     - b0 AND b1
+   * - 2
+     - 1/2
+     - b0
+   * - 3
+     - 3/4
+     - b0 OR b1
+   * - 4
+     - 7/8
+     - b0 OR b1 OR b2
+   * - 5 to 7
+     - 1/2
+     - b0
+
+The hold LFSR is a 16-bit Galois LFSR on HOLD_POLY with the same step rule,
+seeded with HOLD_SEED[k] at the first pattern of interval k and advanced once
+per shift exactly like the PRPG. Its phase shifter gives 128 outputs from
+``HOLD_TAPS``, and chain c reads outputs 4c+3 .. 4c as a 4-bit value v. Chain c
+is held on shift s when HOLD_EN[c] is set and v < d. A held chain repeats the
+bit it was given on the previous shift, and the first shift of a load repeats
+the last bit of the previous load. The previous bit of the first load of a run
+is zero, because ``si`` is cleared in the entry. A chain that is not held gets
+its weighted bit. The PRPG advances on every shift whether a chain is held or
+not. d = 0 holds no chain, and d = 15 holds an enabled chain on 15 of 16 shifts.
+
+During the final unload ``si`` is zero on every shift and the state of either
+LFSR no longer matters.
+
+Weight schedule
+~~~~~~~~~~~~~~~
+
+Patterns use weight set 0 for RUN0 patterns, then set 1 for RUN1 patterns,
+set 2 for RUN2 and set 3 for RUN3, and then set 0 again. A run length of zero
+skips its set. The schedule counts patterns across the whole run and does not
+restart at interval boundaries, so a set switch and a reseed can fall on the
+same pattern. Pattern 0 of a run uses the first set with a non-zero run length.
+For example RUN0 = 3, RUN1 = 0, RUN2 = 2, RUN3 = 0 gives the sets
+0 0 0 2 2 0 0 0 2 2 and so on.
+
+Response
+~~~~~~~~
+
+Unload sample s of chain c is masked when XMASK[k][c] is set for the interval k
+of the unloaded pattern, or when s ≥ ``chain_length[c]`` (those samples are bits
+of the next load that fell through a short chain). Masked samples enter as
+zero. The MISR is a 64-bit Galois LFSR on MISR_POLY. It steps once per unload
+sample:
+
+  M' = (M << 1) XOR (M[63] ? MISR_POLY : 0) XOR V
+
+where V has the masked sample of chain c at bit 2c and zero at odd bits. The
+MISR is cleared before the first unload of every interval. The signature of
+interval k is M after the L samples of each of the P unloads of its patterns.
+Interval k's signature is therefore complete after the first load of interval
+k+1, or after the final unload. It is compared with GOLDEN[k], and a mismatch
+sets FAIL_MAP[k] and the fail lock within 8 cycles of the last sample.
+
+Exit
+~~~~
+
+The final unload ends at X0 = T0(N) + L·D. In cycle X0 test mode, scan
+enable, ``so_gate``, both enables and ``si`` go low and ``cut_req.rst_n`` falls.
+``rst_n`` stays low for RERESET cycles and rises in cycle X0 + RERESET.
+Isolation turns off in cycle X0 + RERESET + ISO_HOLD, unless the fail lock is
+set, in which case it stays on. In cycle X0 + RERESET + ISO_HOLD + 1
+``pmu_req`` falls, STATUS.DONE is set and BUSY clears. PASS is set when no
+interval mismatched and FAIL when one did. A passing run clears the fail lock.
+
+Safety
+------
+
+Isolation
+~~~~~~~~~
+
+Isolation is on from the cycle after the grant is taken until the release
+described under Exit. While it is on, ``stim_out`` equals ``CFG.stim_safe``.
+Isolation is also on while ``rst_n`` is low, while POST is pending and while the
+fail lock is set.
+
+Abort and kill path
+~~~~~~~~~~~~~~~~~~~
+
+The kill path is armed from cycle g (isolation on for a run) until ``pmu_req``
+falls. While it is armed, a high synchronized ``pmu_abort`` or a low
+synchronized ``pmu_gnt`` kills the run. Within ABORT_BOUND = 4 cycles of the
+first ``clk`` edge at which ``pmu_abort`` is high (one edge of missed setup, two
+synchronizer flops and one output flop), both clock enables are low,
+``cut_req.rst_n`` is low, ``se`` and test mode are low and isolation is on. This
+holds in every cycle of the run and whatever the half-rate phase. ``pmu_req``
+falls in the cycle after the kill reaches the outputs.
+
+After the kill the block waits until it sees the synchronized ``pmu_abort`` low.
+From that cycle it keeps ``cut_req.rst_n`` low for RERESET cycles, releases it,
+and ISO_HOLD cycles later releases isolation, unless the fail lock is set. DONE
+and ABORTED are then set and BUSY clears. The grant's fall after ``pmu_req``
+falls is ignored.
+
+An abort seen before the grant has been taken only withdraws the request:
+``pmu_req`` falls, ABORTED and DONE are set, and no CUT control output or
+stimulation output moves.
+
+Interval compares are never discarded by an abort. Every interval whose last
+unload sample was taken before the kill is compared and recorded, so a
+mismatch that is recorded in the same cycle as the abort, or before it, sets
+the fail lock. An aborted run never sets PASS.
+
+POST retry
+~~~~~~~~~~
+
+A POST that is aborted or times out stays pending with the CUT held in reset
+(``cut_req.rst_n`` low and isolation on after the abort sequence), and requests
+power again RETRY_DELAY cycles after its DONE. BUSY stays set in that time.
+When ``CFG.post_enable`` is clear, the CUT is released at reset release with the
+exit timing: ``cut_req.rst_n`` rises RERESET cycles after the release of
+``rst_n`` and isolation turns off ISO_HOLD cycles later. A periodic run that is
+aborted or times out is not retried until the next periodic start.
+
+Fail lock
+~~~~~~~~~
+
+A mismatch raises the fail lock at its compare. With the lock set the exit
+runs as usual except that isolation stays on: the CUT is released from reset so
+that software can report, ``pmu_req`` falls and the block returns to idle. The
+lock is cleared only by a later passing run or by a reset of the ``clk``
+domain.
+
+Resets
+------
+
+A reset of the ``clk`` domain forces, asynchronously, ``cut_req.rst_n`` low,
+isolation on, test mode, scan enable, ``so_gate``, both enables and ``si`` low,
+and ``pmu_req`` low. ``pready`` is low while the reset is asserted, so no APB
+transfer completes. After the release every register holds its reset value,
+the fail lock is clear, and POST is pending when ``CFG.post_enable`` is set. An
+APB access in the first cycle after the release is served normally, and with
+POST pending a write in that cycle gets ``pslverr`` because BUSY is set.
+
+Constants
+---------
+
+``lb_const_pkg`` is generated with its checker (``make const``) and holds
+PRPG_POLY, MISR_POLY, HOLD_POLY, PRPG_TAPS and HOLD_TAPS. Each polynomial is
+stored without its leading term (bit i is the coefficient of x^i) and is
+checked for primitivity with galois.
