@@ -1,0 +1,35 @@
+#!/usr/bin/env bash
+# Unit test of lb_pwr: builds with Verilator (assertions on) and runs fixed seeds
+set -u -o pipefail
+
+root="$(cd "$(dirname "$0")/../../.." && pwd)"
+build="${BUILD_DIR:-$root/build/pwr}"
+seeds="${SEEDS:-1 2 3}"
+mkdir -p "$build"
+
+result=PASS
+if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+  --top-module lb_pwr_tb -Mdir "$build/obj" -o lb_pwr_tb \
+  -CFLAGS -O1 \
+  "$root/rtl/lb_pkg.sv" \
+  "$root/rtl/lb_sync.sv" \
+  "$root/rtl/lb_pwr.sv" \
+  "$root/dv/unit/pwr/lb_pwr_tb.sv" >"$build/build.log" 2>&1; then
+  tail -n 30 "$build/build.log"
+  echo FAIL
+  exit 1
+fi
+
+for seed in $seeds; do
+  log="$build/seed_$seed.log"
+  if timeout 50 "$build/obj/lb_pwr_tb" +seed="$seed" >"$log" 2>&1 && grep -q '^TB PASS$' "$log"; then
+    echo "seed $seed: pass ($(grep '^checks' "$log"))"
+  else
+    tail -n 25 "$log"
+    echo "seed $seed: fail"
+    result=FAIL
+  fi
+done
+
+echo "$result"
+[ "$result" = PASS ]
