@@ -1,0 +1,33 @@
+#!/usr/bin/env bash
+# Build and run the lb_occ unit testbench, extra arguments go to the simulation (+seed=N)
+set -uo pipefail
+
+here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
+root="$(cd "${here}/../../.." && pwd)"
+build="${root}/build/occ"
+mkdir -p "${build}"
+
+# Reuse compiled runtime objects between runs
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR="${build}/ccache"
+fi
+
+if ! verilator --binary --timing --assert -Wall -Wno-fatal -O2 -j 2 \
+  --top-module lb_tb_occ --Mdir "${build}/obj" -o lb_tb_occ \
+  "${root}/rtl/lb_pkg.sv" \
+  "${root}/rtl/lb_occ.sv" \
+  "${here}/lb_tb_occ_model_pkg.sv" \
+  "${here}/lb_tb_occ.sv" >"${build}/build.log" 2>&1; then
+  tail -n 40 "${build}/build.log"
+  echo "FAIL"
+  exit 1
+fi
+
+# Verilator's own report lines start with "- " and would follow the verdict
+timeout 60 "${build}/obj/lb_tb_occ" +verilator+quiet "$@" | grep -v '^- ' | tee "${build}/run.log"
+status=${PIPESTATUS[0]}
+if [[ ${status} -ne 0 ]] || [[ "$(tail -n 1 "${build}/run.log")" != "PASS" ]]; then
+  [[ "$(tail -n 1 "${build}/run.log")" == "FAIL" ]] || echo "FAIL"
+  exit 1
+fi
