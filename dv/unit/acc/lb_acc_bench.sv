@@ -1,0 +1,536 @@
+// lb_acc unit bench for one configuration: an APB driver, a register model
+// written from the register table, and a stand-in for the lb_seq handshake
+`timescale 1ns / 1ps
+
+module lb_acc_bench
+  import lb_pkg::*;
+#(
+    parameter lb_cfg_t CFG = LB_CFG_DEFAULT,
+    parameter string NAME = "default",
+    parameter int RANDOM_ACCESSES = 4000
+) (
+    output logic done,
+    output int   errors,
+    output int   checks
+);
+
+  localparam logic [11:0] A_CTRL = 12'h000;
+  localparam logic [11:0] A_STATUS = 12'h004;
+  localparam logic [11:0] A_ID = 12'h008;
+  localparam logic [11:0] A_SHIFT = 12'h010;
+
+  logic              clk;
+  logic              rst_n;
+  apb_req_t          apb_req;
+  apb_rsp_t          apb_rsp;
+  lb_prog_t          prog;
+  lb_status_t        status;
+  logic              busy;
+  logic              apb_start;
+  logic              apb_start_ok;
+  logic              clear_done;
+  logic              clear_missed;
+  logic              irq_enable;
+
+  // Register model, one word per RW address
+  logic       [31:0] model_word   [int];
+  logic       [31:0] impl_mask    [int];
+  int                rw_addresses [$];
+  lb_prog_t          all_ones;
+
+  lb_acc #(
+      .CFG(CFG)
+  ) dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .apb_req     (apb_req),
+      .apb_rsp     (apb_rsp),
+      .prog        (prog),
+      .status      (status),
+      .busy        (busy),
+      .apb_start   (apb_start),
+      .apb_start_ok(apb_start_ok),
+      .clear_done  (clear_done),
+      .clear_missed(clear_missed),
+      .irq_enable  (irq_enable)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  task automatic error(string text);
+    errors++;
+    if (errors < 20) $display("ERROR %s @%0t: %s", NAME, $time, text);
+  endtask
+
+  task automatic check(bit ok, string text);
+    checks++;
+    if (!ok) error(text);
+  endtask
+
+  // Register word as laid out in the register table
+  function automatic logic [31:0] spec_word(lb_prog_t p, logic irq_en, int addr);
+    logic [31:0] w;
+    int k;
+    int s;
+    int b;
+    w = '0;
+    case (addr)
+      'h000: begin
+        w[1] = p.period_enable;
+        w[2] = irq_en;
+      end
+      'h010: begin
+        w[8:0]   = p.shift_len;
+        w[20:16] = p.shift_div;
+      end
+      'h014: begin
+        w[7:0]   = p.window;
+        w[9:8]   = p.core_pulses;
+        w[11:10] = p.half_pulses;
+        w[15:12] = p.stagger;
+        w[19:16] = p.se_lead;
+        w[23:20] = p.se_trail;
+        w[27:24] = p.se_settle;
+        w[31:28] = p.so_release;
+      end
+      'h018: begin
+        w[15:0]  = p.patterns;
+        w[19:16] = p.intervals;
+      end
+      'h01C: w[3:0] = p.hold_density;
+      'h020: w = p.hold_enable;
+      'h024: w = {p.run_length[1], p.run_length[0]};
+      'h028: w = {p.run_length[3], p.run_length[2]};
+      'h02C: begin
+        w[7:0]  = p.rereset;
+        w[15:8] = p.iso_hold;
+      end
+      'h030: w[23:0] = p.grant_timeout;
+      'h034: w[23:0] = p.retry_delay;
+      'h038: w[15:0] = p.timer_prescale;
+      'h03C: w = p.timer_period;
+      default: begin
+        if (addr >= 'h100 && addr < 'h140) begin
+          k = (addr - 'h100) / 8;
+          w = (addr % 8 == 4) ? p.seed[k][63:32] : p.seed[k][31:0];
+        end else if (addr >= 'h140 && addr < 'h160) begin
+          k = (addr - 'h140) / 4;
+          w[15:0] = p.hold_seed[k];
+        end else if (addr >= 'h160 && addr < 'h180) begin
+          k = (addr - 'h160) / 4;
+          w = p.x_mask[k];
+        end else if (addr >= 'h180 && addr < 'h1C0) begin
+          s = (addr - 'h180) / 16;
+          b = ((addr - 'h180) % 16) / 4;
+          if (b < 3) w = p.weight_plane[s][b];
+        end else if (addr >= 'h200 && addr < 'h240) begin
+          k = (addr - 'h200) / 8;
+          w = (addr % 8 == 4) ? p.golden[k][63:32] : p.golden[k][31:0];
+        end
+      end
+    endcase
+    return w;
+  endfunction
+
+  function automatic logic [31:0] status_word(lb_status_t st);
+    logic [31:0] w;
+    w        = '0;
+    w[0]     = st.busy;
+    w[1]     = st.done;
+    w[2]     = st.pass;
+    w[3]     = st.fail;
+    w[4]     = st.aborted;
+    w[5]     = st.timeout;
+    w[6]     = st.lock;
+    w[7]     = st.missed_tick;
+    w[8]     = st.post_pending;
+    w[10:9]  = st.source;
+    w[15:12] = st.err;
+    w[23:16] = st.fail_map;
+    return w;
+  endfunction
+
+  function automatic bit is_rw(int addr);
+    return model_word.exists(addr);
+  endfunction
+
+  function automatic bit is_mapped(int addr);
+    return is_rw(addr) || addr == 'h004 || addr == 'h008;
+  endfunction
+
+  function automatic logic [31:0] expected_read(int addr);
+    if (is_rw(addr)) return model_word[addr];
+    if (addr == 'h004) return status_word(status);
+    if (addr == 'h008) return {16'h4C42, 8'h01, 7'b0, CFG.mfg};
+    return '0;
+  endfunction
+
+  function automatic logic [31:0] strobe_bits(logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  task automatic reset_model();
+    foreach (rw_addresses[i])
+      model_word[rw_addresses[i]] = spec_word(CFG.post, 1'b0, rw_addresses[i]);
+  endtask
+
+  // lb_seq as seen after its own reset
+  task automatic reset_seq();
+    busy                = CFG.post_enable;
+    apb_start_ok        = 1'b0;
+    status              = '0;
+    status.busy         = CFG.post_enable;
+    status.post_pending = CFG.post_enable;
+  endtask
+
+  task automatic check_prog(string where);
+    foreach (rw_addresses[i]) begin
+      checks++;
+      if (spec_word(prog, irq_enable, rw_addresses[i]) !== model_word[rw_addresses[i]])
+        error($sformatf(
+              "%s: register %03h holds %08h, expected %08h",
+              where,
+              rw_addresses[i],
+              spec_word(
+                  prog, irq_enable, rw_addresses[i]
+              ),
+              model_word[rw_addresses[i]]
+              ));
+    end
+    check(prog.compressed === CFG.post.compressed, "prog.compressed moved");
+    check(prog.compactor_mask === CFG.post.compactor_mask, "prog.compactor_mask moved");
+  endtask
+
+  task automatic idle();
+    apb_req.psel    = 1'b0;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite  = 1'($urandom);
+    apb_req.paddr   = 12'($urandom);
+    apb_req.pwdata  = $urandom;
+    apb_req.pstrb   = 4'($urandom);
+  endtask
+
+  // One APB transfer. It starts at the setup phase, one time step after a
+  // rising edge, and returns one step after the edge that ends its access phase.
+  // When setup_done is set, the setup phase was driven by the caller.
+  task automatic apb(input logic [11:0] addr, input bit write, input logic [31:0] wdata,
+                     input logic [3:0] strb, input bit setup_done, output logic [31:0] rdata,
+                     output logic err);
+    bit expect_err;
+    bit is_start;
+    bit accept;
+    int a;
+    a = int'(addr);
+    if (!setup_done) begin
+      apb_req.psel    = 1'b1;
+      apb_req.penable = 1'b0;
+      apb_req.pwrite  = write;
+      apb_req.paddr   = addr;
+      apb_req.pwdata  = wdata;
+      apb_req.pstrb   = strb;
+      apb_req.pprot   = 3'($urandom);
+      @(posedge clk);
+      #1;
+    end
+    apb_req.penable = 1'b1;
+    #2;
+
+    // Expected response from the register table and the APB rules
+    is_start = write && a == 'h000 && strb[0] && wdata[0];
+    expect_err = !is_mapped(a) || (write && busy && a != 'h000) || (is_start && !apb_start_ok);
+    accept = write && !expect_err;
+    rdata = apb_rsp.prdata;
+    err = apb_rsp.pslverr;
+    check(apb_rsp.pready === 1'b1, $sformatf("pready low on %03h", a));
+    check(apb_rsp.pslverr === expect_err, $sformatf(
+          "pslverr %b on %s %03h, expected %b",
+          apb_rsp.pslverr,
+          write ? "write" : "read",
+          a,
+          expect_err
+          ));
+    if (!write && is_mapped(a))
+      check(apb_rsp.prdata === expected_read(a), $sformatf(
+            "read %03h gave %08h, expected %08h", a, apb_rsp.prdata, expected_read(a)));
+    if (!write && !is_mapped(a))
+      check(apb_rsp.prdata === '0, $sformatf("unmapped read %03h gave %08h", a, apb_rsp.prdata));
+    check(apb_start === (accept && is_start), $sformatf("apb_start %b on %03h", apb_start, a));
+    check(clear_done === (accept && a == 'h004 && strb[0] && wdata[1]), $sformatf(
+          "clear_done %b", clear_done));
+    check(clear_missed === (accept && a == 'h004 && strb[0] && wdata[7]), $sformatf(
+          "clear_missed %b", clear_missed));
+
+    @(posedge clk);
+    if (accept && is_rw(a))
+      model_word[a] = (model_word[a] & ~(strobe_bits(
+          strb
+      ) & impl_mask[a])) | (wdata & strobe_bits(
+          strb
+      ) & impl_mask[a]);
+    #1;
+    idle();
+    if (accept && is_start) begin
+      busy         = 1'b1;
+      apb_start_ok = 1'b0;
+      status.busy  = 1'b1;
+      @(posedge clk);
+      #1;
+    end
+    check_prog($sformatf("after %s %03h", write ? "write" : "read", a));
+  endtask
+
+  task automatic read_check(logic [11:0] addr);
+    logic [31:0] rdata;
+    logic err;
+    apb(addr, 1'b0, $urandom, 4'($urandom), 1'b0, rdata, err);
+  endtask
+
+  task automatic write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] rdata;
+    logic err;
+    apb(addr, 1'b1, data, strb, 1'b0, rdata, err);
+  endtask
+
+  task automatic set_busy(bit value, bit start_ok);
+    busy         = value;
+    apb_start_ok = start_ok && !value;
+    status.busy  = value;
+  endtask
+
+  task automatic reset_pulse(int cycles);
+    rst_n = 1'b0;
+    reset_seq();
+    reset_model();
+    repeat (cycles) begin
+      @(posedge clk);
+      #3;
+      check(apb_rsp.pready === 1'b0, "pready high in reset");
+      check(apb_rsp.pslverr === 1'b0, "pslverr high in reset");
+      check(!apb_start && !clear_done && !clear_missed, "strobe in reset");
+    end
+    check_prog("in reset");
+  endtask
+
+  // Strobes only in an access phase
+  always @(negedge clk) begin
+    if (!(apb_req.psel && apb_req.penable))
+      check(!apb_start && !clear_done && !clear_missed, "strobe outside an access phase");
+    if (!rst_n) check(apb_rsp.pready === 1'b0, "pready high in reset");
+  end
+
+  function automatic logic [11:0] random_address();
+    case ($urandom_range(
+        0, 9
+    ))
+      0: return 12'($urandom);
+      1: return 12'($urandom) & 12'h3FC;
+      2: return {$urandom_range(0, 15), 2'b00} + 12'h000;
+      3: return 12'h004;
+      4: return 12'h000;
+      default: return 12'(rw_addresses[$urandom_range(0, rw_addresses.size()-1)]);
+    endcase
+  endfunction
+
+  initial begin
+    logic [31:0] rdata;
+    logic err;
+    int a;
+    done = 1'b0;
+    errors = 0;
+    checks = 0;
+    all_ones = '1;
+
+    // Register table
+    rw_addresses.push_back('h000);
+    for (int addr = 'h010; addr <= 'h03C; addr += 4) rw_addresses.push_back(addr);
+    for (int addr = 'h100; addr < 'h180; addr += 4) rw_addresses.push_back(addr);
+    for (int s = 0; s < 4; s++)
+    for (int b = 0; b < 3; b++) rw_addresses.push_back('h180 + 16 * s + 4 * b);
+    for (int addr = 'h200; addr < 'h240; addr += 4) rw_addresses.push_back(addr);
+    foreach (rw_addresses[i])
+    impl_mask[rw_addresses[i]] = spec_word(all_ones, 1'b1, rw_addresses[i]);
+    impl_mask['h000][0] = 1'b0;
+
+    // Reset with an access phase pending, then a write in the first cycle after release
+    idle();
+    rst_n = 1'b0;
+    reset_seq();
+    reset_model();
+    #1;
+    apb_req.psel   = 1'b1;
+    apb_req.pwrite = 1'b1;
+    apb_req.paddr  = A_SHIFT;
+    apb_req.pwdata = $urandom;
+    apb_req.pstrb  = 4'hF;
+    @(posedge clk);
+    #1;
+    apb_req.penable = 1'b1;
+    repeat (3) begin
+      @(posedge clk);
+      #3;
+      check(apb_rsp.pready === 1'b0, "pready high in reset");
+      check(apb_rsp.pslverr === 1'b0, "pslverr high in reset");
+    end
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    idle();
+    write(A_SHIFT, $urandom, 4'hF);
+    read_check(A_SHIFT);
+    read_check(A_STATUS);
+
+    // Reset values
+    reset_pulse(2);
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    for (int addr = 0; addr < 'h240; addr += 4) read_check(12'(addr));
+
+    // Setup phase in reset, access phase in the first cycle after release
+    reset_pulse(2);
+    apb_req.psel   = 1'b1;
+    apb_req.pwrite = 1'b0;
+    apb_req.paddr  = A_ID;
+    apb_req.pstrb  = 4'h0;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    apb(A_ID, 1'b0, '0, 4'h0, 1'b1, rdata, err);
+    reset_pulse(1);
+    apb_req.psel   = 1'b1;
+    apb_req.pwrite = 1'b1;
+    apb_req.paddr  = 12'h024;
+    apb_req.pwdata = 32'h5A5A_C3C3;
+    apb_req.pstrb  = 4'hF;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    apb(12'h024, 1'b1, 32'h5A5A_C3C3, 4'hF, 1'b1, rdata, err);
+    read_check(12'h024);
+
+    // POST done
+    set_busy(1'b0, 1'b1);
+    status.post_pending = 1'b0;
+
+    // Every address: decode and read data
+    for (int addr = 0; addr < 'h1000; addr += 4) read_check(12'(addr));
+    for (int i = 0; i < 64; i++) read_check(12'($urandom) | 12'($urandom_range(1, 3)));
+
+    // Every register written and read back
+    foreach (rw_addresses[i]) begin
+      if (rw_addresses[i] != 'h000) write(12'(rw_addresses[i]), $urandom, 4'hF);
+    end
+    foreach (rw_addresses[i]) read_check(12'(rw_addresses[i]));
+
+    // Byte strobes
+    foreach (rw_addresses[i]) begin
+      if (rw_addresses[i] != 'h000) begin
+        for (int strb = 0; strb < 16; strb++) begin
+          write(12'(rw_addresses[i]), $urandom, 4'(strb));
+          read_check(12'(rw_addresses[i]));
+        end
+      end
+    end
+    for (int strb = 0; strb < 16; strb++) begin
+      write(A_CTRL, $urandom & 32'hFFFF_FFFE, 4'(strb));
+      read_check(A_CTRL);
+    end
+
+    // Writes to unmapped and read-only addresses
+    for (int i = 0; i < 200; i++) begin
+      a = $urandom_range(0, 'hFFF);
+      if (!is_rw(a)) write(12'(a), $urandom, 4'($urandom));
+    end
+    write(A_ID, $urandom, 4'hF);
+    read_check(A_ID);
+
+    // Locked while busy
+    set_busy(1'b1, 1'b0);
+    foreach (rw_addresses[i]) write(12'(rw_addresses[i]), $urandom, 4'hF);
+    write(A_STATUS, 32'hFFFF_FFFF, 4'hF);
+    write(A_ID, $urandom, 4'hF);
+    write(A_CTRL, 32'h0000_0007, 4'hF);
+    write(A_CTRL, 32'h0000_0006, 4'hF);
+    read_check(A_CTRL);
+    write(A_CTRL, 32'h0000_0000, 4'hF);
+    read_check(A_CTRL);
+    for (int i = 0; i < 40; i++)
+    read_check(12'(rw_addresses[$urandom_range(0, rw_addresses.size()-1)]));
+
+    // START refused while a higher source is pending, then accepted
+    set_busy(1'b0, 1'b0);
+    write(A_CTRL, 32'h0000_0007, 4'hF);
+    read_check(A_CTRL);
+    set_busy(1'b0, 1'b1);
+    write(A_CTRL, 32'h0000_0001, 4'hE);
+    write(A_CTRL, 32'h0000_0003, 4'hF);
+    check(busy === 1'b1, "start not taken");
+    read_check(A_CTRL);
+    write(A_SHIFT, $urandom, 4'hF);
+    set_busy(1'b0, 1'b1);
+    write(A_CTRL, 32'h0000_0005, 4'h1);
+    read_check(A_CTRL);
+
+    // Write-one-to-clear bits of STATUS
+    set_busy(1'b0, 1'b0);
+    for (int i = 0; i < 64; i++) begin
+      status = lb_status_t'({$urandom, $urandom});
+      status.busy = 1'b0;
+      read_check(A_STATUS);
+      write(A_STATUS, $urandom, 4'($urandom));
+    end
+    write(A_STATUS, 32'h0000_0082, 4'h1);
+    write(A_STATUS, 32'h0000_0082, 4'hE);
+    write(A_STATUS, 32'hFFFF_FF7D, 4'hF);
+
+    // Random traffic with busy, refusals and resets in mid-traffic
+    for (int i = 0; i < RANDOM_ACCESSES; i++) begin
+      case ($urandom_range(
+          0, 19
+      ))
+        0: set_busy(1'b1, 1'b0);
+        1, 2: set_busy(1'b0, 1'($urandom));
+        3: begin
+          status = lb_status_t'({$urandom, $urandom});
+          status.busy = busy;
+        end
+        default: ;
+      endcase
+      if (i % 997 == 500) begin
+        apb_req.psel    = 1'b1;
+        apb_req.penable = 1'b0;
+        apb_req.pwrite  = 1'b1;
+        apb_req.paddr   = random_address();
+        apb_req.pwdata  = $urandom;
+        apb_req.pstrb   = 4'hF;
+        @(posedge clk);
+        #1;
+        apb_req.penable = 1'b1;
+        #1;
+        reset_pulse($urandom_range(1, 3));
+        @(posedge clk);
+        #1;
+        rst_n = 1'b1;
+        idle();
+      end
+      if ($urandom_range(0, 3) == 0) begin
+        apb(random_address(), 1'b1, $urandom | 32'($urandom_range(0, 1)), 4'($urandom), 1'b0, rdata,
+            err);
+      end else if ($urandom_range(0, 1) == 0) begin
+        apb(random_address(), 1'b1, $urandom, 4'hF, 1'b0, rdata, err);
+      end else begin
+        apb(random_address(), 1'b0, $urandom, 4'($urandom), 1'b0, rdata, err);
+      end
+      repeat ($urandom_range(
+          0, 2
+      )) begin
+        @(posedge clk);
+        #1;
+      end
+    end
+
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,403 @@
+// APB4 register file. Every access completes in its access phase, so address
+// decode, read data and error are combinational from the request and the
+// registers. A write merges its strobed bytes into the current register word and
+// takes effect at the end of the access phase. While a run is busy only CTRL
+// can be written, and a START write is taken only when lb_seq says it can win.
+module lb_acc
+  import lb_pkg::*;
+#(
+    parameter lb_cfg_t CFG = LB_CFG_DEFAULT,
+    parameter type apb_req_t = lb_pkg::apb_req_t,
+    parameter type apb_rsp_t = lb_pkg::apb_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // pprot is ignored because every register is open to every access type
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  apb_req_t apb_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output apb_rsp_t apb_rsp,
+
+    output lb_prog_t   prog,
+    input  lb_status_t status,
+    input  logic       busy,
+
+    output logic apb_start,
+    input  logic apb_start_ok,
+    output logic clear_done,
+    output logic clear_missed,
+    output logic irq_enable
+);
+
+  localparam int unsigned STRB_W = APB_DATA_W / 8;
+
+  // Register addresses
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SHIFT = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_WINDOW = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COUNT = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HOLD = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HOLD_EN = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SCHED01 = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SCHED23 = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EXIT = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_GNT_TIMEOUT = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RETRY_DELAY = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TIMER_PRESCALE = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TIMER_PERIOD = 12'h03C;
+
+  // Table regions, selected by the address bits above the table index
+  localparam logic [5:0] REGION_SEED = 6'b000100;  // 0x100, 8 bytes per interval
+  localparam logic [6:0] REGION_HOLD_SEED = 7'b0001010;  // 0x140, 4 bytes per interval
+  localparam logic [6:0] REGION_XMASK = 7'b0001011;  // 0x160, 4 bytes per interval
+  localparam logic [5:0] REGION_WPLANE = 6'b000110;  // 0x180, 16 bytes per set
+  localparam logic [5:0] REGION_GOLDEN = 6'b001000;  // 0x200, 8 bytes per interval
+
+  // ID register
+  localparam logic [15:0] ID_MAGIC = 16'h4C42;
+  localparam logic [7:0] ID_VERSION = 8'h01;
+
+  // CTRL bits
+  localparam int unsigned CTRL_START = 0;
+  localparam int unsigned CTRL_PERIOD_EN = 1;
+  localparam int unsigned CTRL_IRQ_EN = 2;
+
+  // STATUS W1C bits
+  localparam int unsigned STATUS_DONE = 1;
+  localparam int unsigned STATUS_MISSED_TICK = 7;
+
+  // Request fields
+  logic                      psel;
+  logic                      penable;
+  logic                      pwrite;
+  logic     [APB_ADDR_W-1:0] paddr;
+  logic     [APB_DATA_W-1:0] pwdata;
+  logic     [    STRB_W-1:0] pstrb;
+  logic                      transfer;
+
+  // Decode
+  logic     [INTERVAL_W-1:0] interval_index;
+  logic     [    WSET_W-1:0] wset_index;
+  logic     [           1:0] plane_index;
+  logic                      upper_word;
+  logic                      mapped;
+  logic     [APB_DATA_W-1:0] read_word;
+
+  // Write path
+  logic     [APB_DATA_W-1:0] strobe_mask;
+  logic     [APB_DATA_W-1:0] write_word;
+  logic                      start_request;
+  logic                      write_locked;
+  logic                      start_refused;
+  logic                      access_error;
+  logic                      write_accept;
+
+  // Registers
+  lb_prog_t                  prog_q;
+  logic                      irq_enable_q;
+
+  assign psel           = apb_req.psel;
+  assign penable        = apb_req.penable;
+  assign pwrite         = apb_req.pwrite;
+  assign paddr          = apb_req.paddr;
+  assign pwdata         = apb_req.pwdata;
+  assign pstrb          = apb_req.pstrb;
+
+  // The slave holds pready low in reset, so no transfer completes then.
+  assign transfer       = psel && penable && rst_n;
+
+  assign interval_index = paddr[5:3];
+  assign wset_index     = paddr[5:4];
+  assign plane_index    = paddr[3:2];
+  assign upper_word     = paddr[2];
+
+  // Read view of the addressed register
+  always_comb begin
+    mapped    = 1'b0;
+    read_word = '0;
+    if (paddr[1:0] == 2'b00) begin
+      unique case (paddr)
+        ADDR_CTRL: begin
+          mapped                    = 1'b1;
+          read_word[CTRL_PERIOD_EN] = prog_q.period_enable;
+          read_word[CTRL_IRQ_EN]    = irq_enable_q;
+        end
+        ADDR_STATUS: begin
+          mapped           = 1'b1;
+          read_word[0]     = status.busy;
+          read_word[1]     = status.done;
+          read_word[2]     = status.pass;
+          read_word[3]     = status.fail;
+          read_word[4]     = status.aborted;
+          read_word[5]     = status.timeout;
+          read_word[6]     = status.lock;
+          read_word[7]     = status.missed_tick;
+          read_word[8]     = status.post_pending;
+          read_word[10:9]  = status.source;
+          read_word[15:12] = status.err;
+          read_word[23:16] = status.fail_map;
+        end
+        ADDR_ID: begin
+          mapped           = 1'b1;
+          read_word[31:16] = ID_MAGIC;
+          read_word[15:8]  = ID_VERSION;
+          read_word[0]     = CFG.mfg;
+        end
+        ADDR_SHIFT: begin
+          mapped           = 1'b1;
+          read_word[8:0]   = prog_q.shift_len;
+          read_word[20:16] = prog_q.shift_div;
+        end
+        ADDR_WINDOW: begin
+          mapped           = 1'b1;
+          read_word[7:0]   = prog_q.window;
+          read_word[9:8]   = prog_q.core_pulses;
+          read_word[11:10] = prog_q.half_pulses;
+          read_word[15:12] = prog_q.stagger;
+          read_word[19:16] = prog_q.se_lead;
+          read_word[23:20] = prog_q.se_trail;
+          read_word[27:24] = prog_q.se_settle;
+          read_word[31:28] = prog_q.so_release;
+        end
+        ADDR_COUNT: begin
+          mapped           = 1'b1;
+          read_word[15:0]  = prog_q.patterns;
+          read_word[19:16] = prog_q.intervals;
+        end
+        ADDR_HOLD: begin
+          mapped         = 1'b1;
+          read_word[3:0] = prog_q.hold_density;
+        end
+        ADDR_HOLD_EN: begin
+          mapped    = 1'b1;
+          read_word = prog_q.hold_enable;
+        end
+        ADDR_SCHED01: begin
+          mapped    = 1'b1;
+          read_word = {prog_q.run_length[1], prog_q.run_length[0]};
+        end
+        ADDR_SCHED23: begin
+          mapped    = 1'b1;
+          read_word = {prog_q.run_length[3], prog_q.run_length[2]};
+        end
+        ADDR_EXIT: begin
+          mapped          = 1'b1;
+          read_word[7:0]  = prog_q.rereset;
+          read_word[15:8] = prog_q.iso_hold;
+        end
+        ADDR_GNT_TIMEOUT: begin
+          mapped          = 1'b1;
+          read_word[23:0] = prog_q.grant_timeout;
+        end
+        ADDR_RETRY_DELAY: begin
+          mapped          = 1'b1;
+          read_word[23:0] = prog_q.retry_delay;
+        end
+        ADDR_TIMER_PRESCALE: begin
+          mapped          = 1'b1;
+          read_word[15:0] = prog_q.timer_prescale;
+        end
+        ADDR_TIMER_PERIOD: begin
+          mapped    = 1'b1;
+          read_word = prog_q.timer_period;
+        end
+        default: begin
+          if (paddr[11:6] == REGION_SEED) begin
+            mapped = 1'b1;
+            read_word = upper_word ? prog_q.seed[interval_index][63:32]
+                                   : prog_q.seed[interval_index][31:0];
+          end else if (paddr[11:5] == REGION_HOLD_SEED) begin
+            mapped          = 1'b1;
+            read_word[15:0] = prog_q.hold_seed[paddr[4:2]];
+          end else if (paddr[11:5] == REGION_XMASK) begin
+            mapped    = 1'b1;
+            read_word = prog_q.x_mask[paddr[4:2]];
+          end else if (paddr[11:6] == REGION_WPLANE && plane_index != 2'd3) begin
+            mapped    = 1'b1;
+            read_word = prog_q.weight_plane[wset_index][plane_index];
+          end else if (paddr[11:6] == REGION_GOLDEN) begin
+            mapped = 1'b1;
+            read_word = upper_word ? prog_q.golden[interval_index][63:32]
+                                   : prog_q.golden[interval_index][31:0];
+          end
+        end
+      endcase
+    end
+  end
+
+  // Manufacturing registers are decoded here in the manufacturing build.
+  if (CFG.mfg) begin : g_mfg_check
+    $error("lb_acc has no manufacturing registers");
+  end
+
+  // Byte strobes
+  for (genvar byte_index = 0; byte_index < STRB_W; byte_index++) begin : g_strobe
+    assign strobe_mask[8*byte_index+:8] = {8{pstrb[byte_index]}};
+  end
+
+  assign write_word = (read_word & ~strobe_mask) | (pwdata & strobe_mask);
+
+  // Access errors
+  assign start_request = paddr == ADDR_CTRL && pwrite && pstrb[0] && pwdata[CTRL_START];
+  assign write_locked = pwrite && busy && paddr != ADDR_CTRL;
+  assign start_refused = start_request && !apb_start_ok;
+  assign access_error = !mapped || write_locked || start_refused;
+  assign write_accept = transfer && pwrite && !access_error;
+
+  // Run control strobes
+  assign apb_start = write_accept && start_request;
+  assign clear_done = write_accept && paddr == ADDR_STATUS && pstrb[0] && pwdata[STATUS_DONE];
+  assign clear_missed = write_accept && paddr == ADDR_STATUS && pstrb[0]
+      && pwdata[STATUS_MISSED_TICK];
+
+  // Program registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prog_q       <= CFG.post;
+      irq_enable_q <= 1'b0;
+    end else begin
+      // The field build has no MODE register, so these keep their POST values.
+      prog_q.compressed     <= CFG.post.compressed;
+      prog_q.compactor_mask <= CFG.post.compactor_mask;
+
+      if (write_accept) begin
+        unique case (paddr)
+          ADDR_CTRL: begin
+            prog_q.period_enable <= write_word[CTRL_PERIOD_EN];
+            irq_enable_q         <= write_word[CTRL_IRQ_EN];
+          end
+          ADDR_SHIFT: begin
+            prog_q.shift_len <= write_word[8:0];
+            prog_q.shift_div <= write_word[20:16];
+          end
+          ADDR_WINDOW: begin
+            prog_q.window      <= write_word[7:0];
+            prog_q.core_pulses <= write_word[9:8];
+            prog_q.half_pulses <= write_word[11:10];
+            prog_q.stagger     <= write_word[15:12];
+            prog_q.se_lead     <= write_word[19:16];
+            prog_q.se_trail    <= write_word[23:20];
+            prog_q.se_settle   <= write_word[27:24];
+            prog_q.so_release  <= write_word[31:28];
+          end
+          ADDR_COUNT: begin
+            prog_q.patterns  <= write_word[15:0];
+            prog_q.intervals <= write_word[19:16];
+          end
+          ADDR_HOLD: begin
+            prog_q.hold_density <= write_word[3:0];
+          end
+          ADDR_HOLD_EN: begin
+            prog_q.hold_enable <= write_word;
+          end
+          ADDR_SCHED01: begin
+            prog_q.run_length[0] <= write_word[15:0];
+            prog_q.run_length[1] <= write_word[31:16];
+          end
+          ADDR_SCHED23: begin
+            prog_q.run_length[2] <= write_word[15:0];
+            prog_q.run_length[3] <= write_word[31:16];
+          end
+          ADDR_EXIT: begin
+            prog_q.rereset  <= write_word[7:0];
+            prog_q.iso_hold <= write_word[15:8];
+          end
+          ADDR_GNT_TIMEOUT: begin
+            prog_q.grant_timeout <= write_word[23:0];
+          end
+          ADDR_RETRY_DELAY: begin
+            prog_q.retry_delay <= write_word[23:0];
+          end
+          ADDR_TIMER_PRESCALE: begin
+            prog_q.timer_prescale <= write_word[15:0];
+          end
+          ADDR_TIMER_PERIOD: begin
+            prog_q.timer_period <= write_word;
+          end
+          default: begin
+            if (paddr[11:6] == REGION_SEED) begin
+              if (upper_word) begin
+                prog_q.seed[interval_index][63:32] <= write_word;
+              end else begin
+                prog_q.seed[interval_index][31:0] <= write_word;
+              end
+            end else if (paddr[11:5] == REGION_HOLD_SEED) begin
+              prog_q.hold_seed[paddr[4:2]] <= write_word[15:0];
+            end else if (paddr[11:5] == REGION_XMASK) begin
+              prog_q.x_mask[paddr[4:2]] <= write_word;
+            end else if (paddr[11:6] == REGION_WPLANE) begin
+              prog_q.weight_plane[wset_index][plane_index] <= write_word;
+            end else if (paddr[11:6] == REGION_GOLDEN) begin
+              if (upper_word) begin
+                prog_q.golden[interval_index][63:32] <= write_word;
+              end else begin
+                prog_q.golden[interval_index][31:0] <= write_word;
+              end
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  assign prog       = prog_q;
+  assign irq_enable = irq_enable_q;
+
+  // Response
+  always_comb begin
+    apb_rsp         = '0;
+    apb_rsp.pready  = rst_n;
+    apb_rsp.pslverr = transfer && access_error;
+    apb_rsp.prdata  = (transfer && !pwrite) ? read_word : '0;
+  end
+
+`ifndef SYNTHESIS
+  logic     [APB_ADDR_W+APB_DATA_W:0] request_view;
+  lb_prog_t                           locked_view;
+
+  assign request_view = {paddr, pwrite, pwdata};
+
+  always_comb begin
+    locked_view               = prog_q;
+    locked_view.period_enable = 1'b0;
+  end
+
+  property p_enable_needs_select;
+    @(posedge clk) disable iff (!rst_n) penable |-> psel;
+  endproperty
+  a_enable_needs_select :
+  assert property (p_enable_needs_select);
+
+  property p_setup_then_access;
+    @(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable && $stable(
+        request_view
+    );
+  endproperty
+  a_setup_then_access :
+  assert property (p_setup_then_access);
+
+  property p_start_allowed;
+    @(posedge clk) disable iff (!rst_n) apb_start |-> apb_start_ok && !busy;
+  endproperty
+  a_start_allowed :
+  assert property (p_start_allowed);
+
+  property p_start_sets_busy;
+    @(posedge clk) disable iff (!rst_n) apb_start |=> busy;
+  endproperty
+  a_start_sets_busy :
+  assert property (p_start_sets_busy);
+
+  property p_locked_while_busy;
+    @(posedge clk) disable iff (!rst_n) busy |=> $stable(
+        locked_view
+    );
+  endproperty
+  a_locked_while_busy :
+  assert property (p_locked_while_busy);
+`endif
+
+endmodule
