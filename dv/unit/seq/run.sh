@@ -1,0 +1,40 @@
+#!/usr/bin/env bash
+# Unit test of lb_seq. Prints PASS or FAIL last and exits non-zero on failure.
+set -u
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+build=${BUILD_DIR:-$root/build/seq}
+mkdir -p "$build"
+
+fail() {
+  echo "$1"
+  echo "FAIL"
+  exit 1
+}
+
+command -v verilator >/dev/null || fail "verilator not found"
+
+# The project waivers cover the shared packages and the assertion resets
+verilator --binary --timing --assert -Wall --timescale 1ns/1ps \
+  -j 2 --build-jobs 2 -Mdir "$build/obj" --top-module tb_lb_seq -o sim \
+  -I"$root/rtl" \
+  "$root/rtl/lb_lint.vlt" \
+  "$root/rtl/lb_pkg.sv" \
+  "$root/rtl/lb_seq_timer.sv" \
+  "$root/rtl/lb_seq_check.sv" \
+  "$root/rtl/lb_seq_sched.sv" \
+  "$root/rtl/lb_seq.sv" \
+  "$here/lb_seq_model_pkg.sv" \
+  "$here/lb_seq_env.sv" \
+  "$here/tb_lb_seq.sv" >"$build/build.log" 2>&1 || {
+  tail -40 "$build/build.log"
+  fail "build failed"
+}
+
+timeout 50 "$build/obj/sim" >"$build/sim.log" 2>&1
+status=$?
+grep -v -E '^(PASS|FAIL)$' "$build/sim.log"
+[ $status -eq 0 ] || fail "simulator exit status $status"
+verdict=$(grep -E '^(PASS|FAIL)$' "$build/sim.log" | tail -n 1)
+[ "$verdict" = "PASS" ] || fail "no PASS from the simulation"
+echo "PASS"
