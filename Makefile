@@ -1,0 +1,88 @@
+# Lindsborg-LBIST build, lint and test targets
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD    := build
+VENV     := $(BUILD)/venv
+PYTHON   := $(VENV)/bin/python
+HOST_PY  ?= python3
+GALOIS   := galois==0.4.12
+
+# Shipped builds, each with its top module and rtl/<build>.f
+BUILDS   := lb_field
+
+RTL_SV   := $(sort $(wildcard rtl/*.sv))
+
+VERILATOR_LINT := verilator --lint-only -Wall
+SLANG_LINT     := slang -Werror --quiet
+
+export PIP_CACHE_DIR := $(abspath $(BUILD)/pip-cache)
+export CCACHE_DIR    ?= $(abspath $(BUILD)/ccache)
+
+.PHONY: all lint elab test const venv mutants mutants-draw format-check clean \
+	print-builds $(addprefix lint-,$(BUILDS))
+
+all: lint elab test
+
+# Python with galois for the constant generator and its check
+venv: $(VENV)/.installed
+
+$(VENV)/.installed:
+	$(HOST_PY) -m venv $(VENV)
+	$(PYTHON) -m pip install --quiet --disable-pip-version-check $(GALOIS)
+	touch $@
+
+# Lint every shipped build with Verilator and slang
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%: filelist-check
+	@mkdir -p $(BUILD)/lint
+	@echo "lint $*: verilator"
+	$(VERILATOR_LINT) --top-module $* rtl/lb_lint.vlt -f rtl/$*.f \
+	  > $(BUILD)/lint/$*.verilator.log 2>&1 || { cat $(BUILD)/lint/$*.verilator.log; exit 1; }
+	@echo "lint $*: slang"
+	$(SLANG_LINT) --top $* -f rtl/$*.f \
+	  > $(BUILD)/lint/$*.slang.log 2>&1 || { cat $(BUILD)/lint/$*.slang.log; exit 1; }
+	@echo "lint $*: clean"
+
+# Every RTL file must be in a file list, so that lint and elab see it
+.PHONY: filelist-check
+filelist-check:
+	@missing=0; \
+	for file in $(RTL_SV); do \
+	  grep -qxF "$$file" rtl/*.f || { echo "$$file is in no rtl/*.f"; missing=1; }; \
+	done; \
+	exit $$missing
+
+# Yosys reads the whole field build and the checker reads its log
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/lb_field.log -s syn/elab.ys > /dev/null
+	$(HOST_PY) scripts/check_elab.py $(BUILD)/elab/lb_field.log
+
+test: venv
+	$(HOST_PY) scripts/run_tests.py $(TESTS)
+
+const: venv
+	$(PYTHON) scripts/gen_const.py
+
+mutants:
+	$(HOST_PY) scripts/mutants.py run
+
+mutants-draw:
+	$(HOST_PY) scripts/mutants.py draw
+
+format-check:
+	@status=0; \
+	for file in $(RTL_SV); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "$$file is not formatted"; status=1; }; \
+	done; \
+	exit $$status
+
+print-builds:
+	@echo $(BUILDS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,542 @@
+#!/usr/bin/env python3
+"""Draw the RTL mutants of dv/mutants.tsv, and run each against its catching test."""
+import argparse
+import concurrent.futures
+import dataclasses
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_tests  # noqa: E402
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = Path("dv/mutants.tsv")
+UNITS = Path("dv/mutant_units.list")
+COLUMNS = ("id", "unit", "file", "line", "kind", "operator", "old", "new", "test")
+COUNT = 30
+LINT_TIMEOUT = 300
+
+# Files that hold no unit logic
+WRAPPERS = {"lb_sync", "lb_rst_sync", "lb_iso_cell", "lb_clk_gate"}
+TOPS = {"lb_core", "lb_field", "lb_mfg"}
+
+# Units tested by a testbench of another name
+UNIT_TESTS = {"prpg": "stim", "hold": "stim"}
+
+# Kind of a line that neither its condition nor its names decide
+CONTROL_UNITS = {"occ", "seq", "pwr"}
+
+# Names that mark a line as control logic
+CONTROL_NAME = re.compile(
+    r"state|count|cnt|timer|tick|busy|done|valid|enable|_en\b|active|pending|phase|armed|"
+    r"start|_go\b|kill|lock|first|last|final|ready|req|gnt|grant|abort|step|prep|advance|"
+    r"load|release|engage|frozen|wait|hold_reset|strobe|pulse|period|index|ptr|sel\b|"
+    r"se_|_se\b|clk_en|test_mode|rst|run|clear|gate|flag|mode|err|fail|pass|irq|iso|timeout|"
+    r"retry|missed|wset|interval|pattern|_on\b|_off\b",
+    re.IGNORECASE)
+
+DATA_NAME = re.compile(r"lfsr|misr|seed|sig|data|weight|mask|golden|shifter|poly|tap|chain|"
+                       r"\bsi\b|\bso\b|_si\b|_so\b", re.IGNORECASE)
+CONDITION = re.compile(r"==|!=|<|>")
+
+ASSIGNMENT = re.compile(r"(?<![<>=!])(<=|=)(?!=)")
+
+# Lines that hold no logic to mutate
+SKIP_KEYWORD = re.compile(
+    r"^(input|output|inout|logic|wire|reg|bit|int|integer|genvar|localparam|parameter|typedef|"
+    r"import|module|endmodule|package|endpackage|function|endfunction|task|endtask|always|"
+    r"always_ff|always_comb|always_latch|initial|generate|endgenerate|for|case|unique|"
+    r"priority|endcase|begin|end|else|assert|assume|cover|property|endproperty|sequence|"
+    r"endsequence)\b")
+SKIP_OTHER = re.compile(r"^([.()`}\]]|/\*|default\s*:\s*$)|\bif\s*\(\s*!\s*\w*rst\w*\s*\)")
+SIMPLE_OPERAND = r"[~!]?(?:\d+'[bdhoBDHO][0-9a-fA-F_xXzZ]+|'[01]|[\w$.]+(?:\[[^\]]*\])*|\([^()]*\))"
+
+
+@dataclasses.dataclass
+class Row:
+    id: str
+    unit: str
+    file: str
+    line: int
+    kind: str
+    operator: str
+    old: str
+    new: str
+    test: str
+
+    def fields(self):
+        return [self.id, self.unit, self.file, str(self.line), self.kind, self.operator,
+                self.old, self.new, self.test]
+
+
+def read_table(root):
+    path = root / TABLE
+    if not path.is_file():
+        return None
+    rows = []
+    for number, line in enumerate(path.read_text(encoding="utf-8").splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if fields[0] == "id":
+            continue
+        if len(fields) != len(COLUMNS):
+            raise ValueError(f"{path}:{number}: expected {len(COLUMNS)} tab-separated columns")
+        rows.append(Row(fields[0], fields[1], fields[2], int(fields[3]), *fields[4:]))
+    return rows
+
+
+def write_table(root, rows):
+    lines = ["\t".join(COLUMNS)] + ["\t".join(row.fields()) for row in rows]
+    (root / TABLE).write_text("\n".join(lines) + "\n", encoding="utf-8")
+
+
+def joined_units(root):
+    path = root / UNITS
+    if not path.is_file():
+        return set()
+    units = set()
+    for line in path.read_text(encoding="utf-8").splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            units.add(line)
+    return units
+
+
+def unit_of(path):
+    stem = Path(path).stem
+    return stem[len("lb_"):].split("_", 1)[0]
+
+
+def unit_files(root):
+    files = []
+    for path in sorted((root / "rtl").glob("lb_*.sv")):
+        if path.stem.endswith("_pkg") or path.stem in WRAPPERS or path.stem in TOPS:
+            continue
+        files.append(path.relative_to(root))
+    return files
+
+
+def split_comment(text):
+    code, marker, comment = text.partition("//")
+    return code.rstrip(), (marker + comment) if marker else ""
+
+
+def candidate_lines(root, path):
+    """Logic lines outside the assertion block, as (line number, text)."""
+    skip_depth = 0
+    result = []
+    for number, text in enumerate((root / path).read_text(encoding="utf-8").splitlines(), 1):
+        stripped = text.strip()
+        if skip_depth:
+            if re.match(r"`if(n)?def\b", stripped):
+                skip_depth += 1
+            elif stripped.startswith("`endif"):
+                skip_depth -= 1
+            continue
+        if stripped.startswith("`ifndef SYNTHESIS"):
+            skip_depth = 1
+            continue
+        code, _ = split_comment(stripped)
+        else_if = re.match(r"^(end\s+)?else\s+if\s*\(", code)
+        if not code or "\t" in text or SKIP_OTHER.search(code):
+            continue
+        if SKIP_KEYWORD.match(code) and not else_if:
+            continue
+        if code.endswith(";") and not ASSIGNMENT.search(code):
+            continue
+        result.append((number, text))
+    return result
+
+
+def matching_paren(text, start):
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    return None
+
+
+def regions(code):
+    """Parts of a line that a mutation may touch: a condition or a right-hand side."""
+    found = []
+    for match in re.finditer(r"\bif\s*\(", code):
+        end = matching_paren(code, match.end() - 1)
+        if end is not None:
+            found.append((match.end(), end))
+    if found:
+        return found
+    assignment = re.search(r"(?<![<>=!])(<=|=)(?!=)", code)
+    if assignment and not code.lstrip().startswith(("if", "else", "end")):
+        return [(assignment.end(), len(code))]
+    return [(0, len(code))]
+
+
+def lhs_name(code):
+    match = re.match(r"^\s*(?:assign\s+)?(?:[\w']+\s*:\s*)?([\w.\[\]:+\-\s]+?)\s*(?<![<>=!])(<=|=)(?!=)",
+                     code)
+    return match.group(1) if match else ""
+
+
+def kind_of(code, unit):
+    """Conditions, state, counters and enables are control, the rest is data."""
+    if re.search(r"\bif\s*\(", code):
+        return "control"
+    if any(CONDITION.search(code[start:end].replace("<=", "<"))
+           for start, end in regions(code)):
+        return "control"
+    name = lhs_name(code)
+    if DATA_NAME.search(name):
+        return "data"
+    if CONTROL_NAME.search(name):
+        return "control"
+    return "control" if unit in CONTROL_UNITS else "data"
+
+
+def sites(code, pattern, replacement):
+    """Every way to apply a regex replacement once inside the mutable regions."""
+    out = []
+    for start, end in regions(code):
+        for match in re.finditer(pattern, code[start:end]):
+            begin, finish = start + match.start(), start + match.end()
+            new = replacement(match) if callable(replacement) else replacement
+            out.append(code[:begin] + new + code[finish:])
+    return out
+
+
+def invert_condition(code):
+    out = []
+    for match in re.finditer(r"\bif\s*\(", code):
+        end = matching_paren(code, match.end() - 1)
+        if end is not None:
+            inner = code[match.end():end]
+            out.append(code[:match.end()] + "!(" + inner + ")" + code[end:])
+    return out
+
+
+def swap_equality(code):
+    return sites(code, r"(?<![=!<>])(==|!=)(?!=)",
+                 lambda m: "!=" if m.group(1) == "==" else "==")
+
+
+def swap_relational(code):
+    swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}
+    return sites(code, r"(?<![<>=!\-])(<=|>=|<|>)(?![<>=])", lambda m: swap[m.group(1)])
+
+
+def constant_off_by_one(code):
+    def sized(match):
+        width, base, digits = int(match.group(1)), match.group(2).lower(), match.group(3)
+        radix = {"d": 10, "h": 16, "b": 2, "o": 8}[base]
+        value = int(digits.replace("_", ""), radix)
+        value = value + 1 if value + 1 < (1 << width) else value - 1
+        text = {"d": str(value), "h": f"{value:X}", "b": f"{value:b}", "o": f"{value:o}"}[base]
+        return f"{width}'{match.group(2)}{text}"
+
+    out = sites(code, r"\b(\d+)'([bdhoBDHO])([0-9a-fA-F_]+)\b", sized)
+    out += sites(code, r"(?<![\w'])(\d+)(?![\w'])", lambda m: str(int(m.group(1)) + 1))
+    return out
+
+
+def and_or_swap(code):
+    swap = {"&&": "||", "||": "&&", "&": "|", "|": "&"}
+    return sites(code, r"(?<=\s)(&&|\|\||&|\|)(?=\s)", lambda m: swap[m.group(1)])
+
+
+def drop_term(code):
+    return sites(code, r"\s+(?:\^|&&|\|\||&|\||\+|-)\s+" + SIMPLE_OPERAND, "")
+
+
+def drop_negation(code):
+    return sites(code, r"(?<![\w)\]'])[!~](?![=^&|])", "")
+
+
+def swap_increment(code):
+    return sites(code, r"(?<=\s)([+-])(?=\s)", lambda m: "-" if m.group(1) == "+" else "+")
+
+
+ZERO = re.compile(r"^('0|0|\d*'[bdhoBDHO]0+)$")
+ONE = re.compile(r"^('1|1|1'[bB]1|1'[dDhHoO]1)$")
+
+
+def stuck(value):
+    same = ZERO if value == "'0" else ONE
+
+    def operator(code):
+        match = re.search(r"(?<![<>=!])(<=|=)(?!=)\s*(.+);\s*$", code)
+        if not match or code.lstrip().startswith(("if", "else", "for")):
+            return []
+        if same.match(match.group(2).strip().replace("_", "")):
+            return []
+        return [code[:match.start(2)] + value + ";"]
+    return operator
+
+
+OPERATORS = {
+    "invert_condition": invert_condition,
+    "swap_equality": swap_equality,
+    "swap_relational": swap_relational,
+    "constant_off_by_one": constant_off_by_one,
+    "and_or_swap": and_or_swap,
+    "drop_term": drop_term,
+    "drop_negation": drop_negation,
+    "swap_increment": swap_increment,
+    "stuck_at_0": stuck("'0"),
+    "stuck_at_1": stuck("'1"),
+}
+
+
+def shuffled(items, count=None):
+    """Order a list with shuf, so that the draw is shuf's own."""
+    if not items:
+        return []
+    command = ["shuf"] + (["-n", str(count)] if count else [])
+    text = "\n".join(str(index) for index in range(len(items))) + "\n"
+    output = subprocess.run(command, input=text, capture_output=True, text=True, check=True)
+    return [items[int(index)] for index in output.stdout.split()]
+
+
+def mutate(text, operator):
+    """All mutated versions of a source line for one operator."""
+    indent = text[:len(text) - len(text.lstrip())]
+    code, comment = split_comment(text.strip())
+    out = []
+    for new in OPERATORS[operator](code):
+        if new != code:
+            out.append(indent + new + (" " + comment if comment else ""))
+    return out
+
+
+def build_list(root, path):
+    for filelist in sorted((root / "rtl").glob("*.f")):
+        entries = run_tests.read_filelist(filelist, root)
+        if (root / path) in entries:
+            return filelist
+    return None
+
+
+def builds(root, path, number, new_text):
+    """Verilator lint of the build that holds the file, with the mutated line."""
+    filelist = build_list(root, path)
+    if filelist is None:
+        return False, f"{path} is in no rtl/*.f"
+    lines = (root / path).read_text(encoding="utf-8").splitlines()
+    lines[number - 1] = new_text
+    with tempfile.TemporaryDirectory(prefix="lb_mutant_") as scratch:
+        mutated = Path(scratch) / Path(path).name
+        mutated.write_text("\n".join(lines) + "\n", encoding="utf-8")
+        entries = [mutated if entry == root / path else entry
+                   for entry in run_tests.read_filelist(filelist, root)]
+        command = ["verilator", "--lint-only", "--top-module", filelist.stem,
+                   *[str(entry) for entry in entries]]
+        try:
+            process = subprocess.run(command, cwd=root, capture_output=True, text=True,
+                                     timeout=LINT_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return False, "lint timed out"
+    return process.returncode == 0, process.stdout + process.stderr
+
+
+def locate(root, row):
+    """Line number of the row's old text, following the line if it moved."""
+    path = root / row.file
+    if not path.is_file():
+        return None
+    lines = path.read_text(encoding="utf-8").splitlines()
+    if row.line <= len(lines) and lines[row.line - 1].strip() == row.old:
+        return row.line
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row.old]
+    return matches[0] if len(matches) == 1 else None
+
+
+def apply(root, row, number):
+    path = root / row.file
+    lines = path.read_text(encoding="utf-8").splitlines()
+    text = lines[number - 1]
+    lines[number - 1] = text[:len(text) - len(text.lstrip())] + row.new
+    path.write_text("\n".join(lines) + "\n", encoding="utf-8")
+
+
+def draw(root, count):
+    rows = read_table(root) or []
+    kept = []
+    for row in rows:
+        number = locate(root, row)
+        if number is None:
+            print(f"drop {row.id}: its line is gone from {row.file}")
+            continue
+        text = (root / row.file).read_text(encoding="utf-8").splitlines()[number - 1]
+        ok, _ = builds(root, row.file, number,
+                       text[:len(text) - len(text.lstrip())] + row.new)
+        if not ok:
+            print(f"drop {row.id}: it does not build")
+            continue
+        row.line = number
+        kept.append(row)
+
+    taken = {(row.file, row.line) for row in kept}
+    quota = {"control": count // 2 - sum(row.kind == "control" for row in kept),
+             "data": count - count // 2 - sum(row.kind == "data" for row in kept)}
+    used = {int(row.id[1:]) for row in kept if row.id[1:].isdigit()}
+    used |= {int(row.id[1:]) for row in rows if row.id[1:].isdigit()}
+    next_id = max(used, default=0) + 1
+
+    pool = []
+    for path in unit_files(root):
+        for number, text in candidate_lines(root, path):
+            if (str(path), number) not in taken:
+                pool.append((str(path), number, text))
+    added = []
+    for path, number, text in shuffled(pool):
+        if quota["control"] <= 0 and quota["data"] <= 0:
+            break
+        kind = kind_of(split_comment(text.strip())[0], unit_of(path))
+        if quota[kind] <= 0:
+            continue
+        # A stuck value fits almost every line, so it is taken only where no
+        # other operator applies
+        applicable = [name for name in OPERATORS if mutate(text, name)]
+        logic = [name for name in applicable if not name.startswith("stuck")]
+        stuck_values = [name for name in applicable if name.startswith("stuck")]
+        for operator in shuffled(logic) + shuffled(stuck_values):
+            new_text = shuffled(mutate(text, operator), 1)[0]
+            ok, _ = builds(root, path, number, new_text)
+            if not ok:
+                continue
+            row = Row(f"m{next_id:02d}", unit_of(path), path, number, kind, operator,
+                      text.strip(), new_text.strip(),
+                      UNIT_TESTS.get(unit_of(path), unit_of(path)))
+            next_id += 1
+            quota[kind] -= 1
+            added.append(row)
+            print(f"add  {row.id}: {row.file}:{row.line} {row.kind} {row.operator}")
+            break
+    if quota["control"] > 0 or quota["data"] > 0:
+        print(f"only {len(kept) + len(added)} of {count} rows could be drawn")
+    write_table(root, kept + added)
+    print(f"{len(kept)} rows kept, {len(added)} added, {len(rows) - len(kept)} dropped")
+    return 0
+
+
+def copy_tree(root, destination):
+    if destination.exists():
+        shutil.rmtree(destination)
+
+    def ignore(folder, names):
+        if Path(folder).resolve() == root:
+            return [name for name in names if name in ("build", ".git")]
+        return [name for name in names if name == "__pycache__"]
+
+    shutil.copytree(root, destination, ignore=ignore, symlinks=True)
+
+
+def run(root, jobs, ids, keep):
+    rows = read_table(root)
+    units = joined_units(root)
+    if rows is None:
+        if units:
+            print(f"no {TABLE}, but units {' '.join(sorted(units))} have joined")
+            print("0 passed, 1 failed")
+            return 1
+        print("no unit has joined the mutant run")
+        print("0 passed, 0 failed")
+        return 0
+    rows = [row for row in rows if row.unit in units and (not ids or row.id in ids)]
+    tests = {test.name: test for test in run_tests.parse_list(root / "dv" / "tests.list")}
+    out = root / "build" / "mutants"
+    out.mkdir(parents=True, exist_ok=True)
+    python = run_tests.default_python(root)
+    cache = root / "build" / "ccache"
+    workers = max(1, jobs // run_tests.BUILD_JOBS)
+
+    # Every catching test must pass on the unmutated tree first
+    needed = sorted({row.test for row in rows if row.test in tests})
+    base = out / "base"
+    baseline = {}
+    if needed:
+        copy_tree(root, base)
+        runner = run_tests.Runner(base, base / "build" / "tests", jobs, python, cache)
+        for result in runner.run_all([tests[name] for name in needed], lambda result: None):
+            baseline[result.name] = result.status
+            print(f"base     {result.name:<16} {result.status}", flush=True)
+
+    def one(row):
+        if row.test not in tests:
+            return row, "error", f"no test {row.test} in dv/tests.list"
+        if baseline.get(row.test) != "PASS":
+            return row, "error", f"test {row.test} fails without the mutant"
+        number = locate(root, row)
+        if number is None:
+            return row, "gone", f"line gone from {row.file}"
+        text = (root / row.file).read_text(encoding="utf-8").splitlines()[number - 1]
+        ok, _ = builds(root, row.file, number, text[:len(text) - len(text.lstrip())] + row.new)
+        if not ok:
+            return row, "no-build", "lint of the mutated build fails"
+        tree = out / row.id
+        copy_tree(root, tree)
+        apply(tree, row, number)
+        runner = run_tests.Runner(tree, tree / "build" / "tests", run_tests.BUILD_JOBS, python,
+                                  cache)
+        result = runner.run(tests[row.test])
+        log = out / f"{row.id}.log"
+        shutil.copyfile(result.log, log)
+        if str(root / "rtl") in log.read_text(encoding="utf-8", errors="replace"):
+            status, reason = "error", "the test read the original tree"
+        elif result.status == "FAIL":
+            status, reason = "killed", result.reason
+        elif result.status == "PASS":
+            status, reason = "survived", ""
+        elif result.status == "NOBUILD":
+            status, reason = "no-build", "build error"
+        else:
+            status, reason = result.status.lower(), result.reason
+        if not keep:
+            shutil.rmtree(tree, ignore_errors=True)
+        return row, status, reason
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for row, status, reason in pool.map(one, rows):
+            results.append((row, status, reason))
+            print(f"{status:<9} {row.id} {row.unit:<6} {row.file}:{row.line} {row.operator}"
+                  f" ({row.test}){'  ' + reason if reason and status != 'killed' else ''}",
+                  flush=True)
+
+    with open(out / "results.tsv", "w", encoding="utf-8") as handle:
+        handle.write("id\tunit\tstatus\treason\n")
+        for row, status, reason in results:
+            handle.write(f"{row.id}\t{row.unit}\t{status}\t{reason}\n")
+    passed = sum(status == "killed" for _, status, _ in results)
+    failed = len(results) - passed
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", type=Path, default=ROOT)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw", help="drop rows that are gone or do not build, "
+                                              "then add rows up to the count")
+    draw_parser.add_argument("--count", type=int, default=COUNT)
+    run_parser = sub.add_parser("run", help="run the mutants of the joined units")
+    run_parser.add_argument("ids", nargs="*")
+    run_parser.add_argument("--jobs", type=int, default=run_tests.cores())
+    run_parser.add_argument("--keep", action="store_true", help="keep each mutant's tree")
+    args = parser.parse_args()
+    root = args.root.resolve()
+    if args.command == "draw":
+        return draw(root, args.count)
+    return run(root, args.jobs, set(args.ids), args.keep)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
