@@ -97,11 +97,15 @@ it. The load side names the pattern being loaded (``reseed`` on the first
 pattern of an interval, ``interval``, ``wset``, and ``final_load`` for the
 final unload). The unload side names the pattern being unloaded
 (``unload_valid`` is clear on load 0, ``unload_first`` clears the MISR,
-``unload_last`` produces a signature). The shortest pattern period is 11
-cycles, so there is time for the counters and the schedule.
+``unload_last`` produces a signature). The shortest legal pattern period is 12
+cycles (L = 1, D = 2, W = 10), so there is time for the counters and the
+schedule.
 
-``final_load`` is also read by ``lb_occ`` during the load, to end the run with
-``unload_done`` instead of a window.
+``final_load`` is the one exception. It describes the load in progress, so it
+rises in the cycle after the prep of the final load and holds until the next
+start. ``lb_prpg`` and ``lb_hold`` read it as a level (the final unload shifts
+zeros and the LFSRs stand still), and ``lb_occ`` samples it two cycles after
+each prep, to end the run with ``unload_done`` instead of a window.
 
 Signature compare
 -----------------

@@ -245,7 +245,7 @@ The slave has no wait states: ``pready`` is high in every access phase while
 the ``clk`` domain is out of reset and low while it is in reset. ``pslverr`` is
 raised, and a write has no effect, for:
 
-- an access to an unmapped address (read or write),
+- an access to an unmapped or unaligned address (read or write),
 - a write to any register other than CTRL while BUSY is set (the register file
   is locked while a run is busy, reads are always allowed),
 - a write to CTRL with START set while BUSY is set, or in a cycle in which a
@@ -254,7 +254,9 @@ raised, and a write has no effect, for:
 
 A CTRL write with START clear is accepted while busy, so that software can
 change PERIOD_EN and IRQ_EN at any time. A write to STATUS clears the W1C bits
-written with 1 (DONE, MISSED_TICK) and is refused while BUSY is set.
+written with 1 (DONE, MISSED_TICK) and is refused while BUSY is set. When a
+bit is set and cleared in the same cycle, the set wins. Writes to ID have no
+effect. ``prdata`` is zero outside a read access phase.
 
 Run control
 -----------
@@ -280,6 +282,8 @@ loses.
   first periodic start comes (TIMER_PRESCALE + 1) x TIMER_PERIOD cycles after
   PERIOD_EN is set. A periodic start that loses or arrives while busy is
   dropped and sets STATUS.MISSED_TICK. A TIMER_PERIOD of zero gives no start.
+  A write to TIMER_PRESCALE or TIMER_PERIOD while the timer runs takes effect
+  at its next reload.
 
 STATUS.SOURCE gives the source of the run last accepted. At acceptance, PASS,
 FAIL, ABORTED, TIMEOUT, ERR and FAIL_MAP are cleared and DONE is cleared.
@@ -290,7 +294,10 @@ Configuration check
 Every accepted start first runs the configuration check, which takes exactly
 ``CHECK_CYCLES`` = 16 cycles. If it fails, the run ends at once with
 STATUS.ERR set to the lowest failing code, DONE set and BUSY cleared in the
-cycle after the check. No power is requested and no output moves.
+cycle after the check. No power is requested and no output moves. A refused
+POST is not retried, because its program cannot change while it is pending.
+It clears POST_PENDING and raises the fail lock, so the CUT is released from
+reset but its stimulation outputs stay isolated.
 
 .. list-table::
    :header-rows: 1
@@ -353,10 +360,12 @@ synchronizer flops, so a level at the pins is seen internally two or three
 cycles later.
 
 If the synchronized grant is seen high, isolation turns on in the next cycle
-(cycle g) and the kill path is armed. Test mode then rises in the first cycle
+(cycle g) and the kill path is armed. An abort and a grant seen in the same
+cycle count as an abort before the grant. Test mode then rises in the first cycle
 after g in which ``cut_rsp.half_phase`` is high. That cycle is cycle 0 of the run.
-If no grant is seen within GNT_TIMEOUT cycles of the rise of ``pmu_req``,
-``pmu_req`` falls, STATUS.TIMEOUT and DONE are set and BUSY clears. The CUT is
+A grant is taken if it is seen in one of the GNT_TIMEOUT cycles that start
+with the first cycle of ``pmu_req`` high. Otherwise ``pmu_req`` falls,
+STATUS.TIMEOUT and DONE are set in the same cycle, and BUSY clears. The CUT is
 not touched.
 
 The PMU must hold ``pmu_gnt`` high until ``pmu_req`` falls, and an abort must be
@@ -565,10 +574,16 @@ holds in every cycle of the run and whatever the half-rate phase. ``pmu_req``
 falls in the cycle after the kill reaches the outputs.
 
 After the kill the block waits until it sees the synchronized ``pmu_abort`` low.
-From that cycle it keeps ``cut_req.rst_n`` low for RERESET cycles, releases it,
-and ISO_HOLD cycles later releases isolation, unless the fail lock is set. DONE
-and ABORTED are then set and BUSY clears. The grant's fall after ``pmu_req``
-falls is ignored.
+From that cycle (cycle a) it keeps ``cut_req.rst_n`` low for RERESET cycles and
+releases it in cycle a + RERESET, and it releases isolation in cycle
+a + RERESET + ISO_HOLD unless the fail lock is set. DONE and ABORTED are set in
+the next cycle and BUSY clears. If the abort is seen high again during the
+re-reset, the count starts again when it falls. The grant's fall after
+``pmu_req`` falls is ignored.
+
+The kill path stays armed in the last cycle of a completed run, the cycle
+before DONE is set. An abort that reaches the outputs there resets the CUT
+once more with the timing above, and the run keeps its completed result.
 
 An abort seen before the grant has been taken only withdraws the request:
 ``pmu_req`` falls, ABORTED and DONE are set, and no CUT control output or
@@ -583,11 +598,13 @@ POST retry
 ~~~~~~~~~~
 
 A POST that is aborted or times out stays pending with the CUT held in reset
-(``cut_req.rst_n`` low and isolation on after the abort sequence), and requests
-power again RETRY_DELAY cycles after its DONE. BUSY stays set in that time.
-When ``CFG.post_enable`` is clear, the CUT is released at reset release with the
-exit timing: ``cut_req.rst_n`` rises RERESET cycles after the release of
-``rst_n`` and isolation turns off ISO_HOLD cycles later. A periodic run that is
+(``cut_req.rst_n`` low and isolation on after the abort sequence), and is
+started again, with its configuration check, RETRY_DELAY cycles after its
+DONE. BUSY stays set in that time. When ``CFG.post_enable`` is clear, the CUT
+is released at reset release with the exit timing: ``cut_req.rst_n`` rises
+RERESET cycles after the first cycle in which the internal reset (``rst_n``
+after its two-flop synchronizer) is released, and isolation turns off ISO_HOLD
+cycles later. A periodic run that is
 aborted or times out is not retried until the next periodic start.
 
 Fail lock

@@ -7,263 +7,263 @@
 module lb_core
   import lb_pkg::*;
 #(
-  parameter lb_cfg_t CFG = LB_CFG_DEFAULT,
-  parameter type apb_req_t = lb_pkg::apb_req_t,
-  parameter type apb_rsp_t = lb_pkg::apb_rsp_t,
-  parameter type cut_req_t = lb_pkg::cut_req_t,
-  parameter type cut_rsp_t = lb_pkg::cut_rsp_t,
-  localparam int unsigned STIM_W = int'(CFG.stim_width)
+    parameter lb_cfg_t CFG = LB_CFG_DEFAULT,
+    parameter type apb_req_t = lb_pkg::apb_req_t,
+    parameter type apb_rsp_t = lb_pkg::apb_rsp_t,
+    parameter type cut_req_t = lb_pkg::cut_req_t,
+    parameter type cut_rsp_t = lb_pkg::cut_rsp_t,
+    localparam int unsigned STIM_W = int'(CFG.stim_width)
 ) (
-  input  logic              clk,
-  input  logic              rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  apb_req_t          apb_req,
-  output apb_rsp_t          apb_rsp,
-  output logic              irq,
+    input  apb_req_t apb_req,
+    output apb_rsp_t apb_rsp,
+    output logic     irq,
 
-  output logic              pmu_req,
-  input  logic              pmu_gnt,
-  input  logic              pmu_abort,
+    output logic pmu_req,
+    input  logic pmu_gnt,
+    input  logic pmu_abort,
 
-  output cut_req_t          cut_req,
-  input  cut_rsp_t          cut_rsp,
+    output cut_req_t cut_req,
+    input  cut_rsp_t cut_rsp,
 
-  input  logic [STIM_W-1:0] stim_in,
-  output logic [STIM_W-1:0] stim_out,
-  output logic              iso_active,
-  output logic              fail_lock,
+    input  logic [STIM_W-1:0] stim_in,
+    output logic [STIM_W-1:0] stim_out,
+    output logic              iso_active,
+    output logic              fail_lock,
 
-  // Manufacturing start, tied off in the field build
-  input  logic              jtag_start,
-  output logic              jtag_start_ok
+    // Manufacturing start, tied off in the field build
+    input  logic jtag_start,
+    output logic jtag_start_ok
 );
 
   // Reset
-  logic rst_sync_n;
+  logic                        rst_sync_n;
 
   // Register file
-  lb_prog_t   prog;
-  lb_status_t status;
-  logic       apb_start;
-  logic       apb_start_ok;
-  logic       clear_done;
-  logic       clear_missed;
-  logic       irq_enable;
+  lb_prog_t                    prog;
+  lb_status_t                  status;
+  logic                        apb_start;
+  logic                        apb_start_ok;
+  logic                        clear_done;
+  logic                        clear_missed;
+  logic                        irq_enable;
 
   // Sequencer
-  logic       busy;
-  logic       run_active;
-  lb_pat_t    pat;
-  logic [PRPG_W-1:0]     pat_seed;
-  logic [HOLD_W-1:0]     pat_hold_seed;
-  logic [NUM_CHAINS-1:0] pat_unload_mask;
-  logic       run_go;
-  logic       hold_reset;
-  logic       keep_isolation;
+  logic                        busy;
+  logic                        run_active;
+  lb_pat_t                     pat;
+  logic       [    PRPG_W-1:0] pat_seed;
+  logic       [    HOLD_W-1:0] pat_hold_seed;
+  logic       [NUM_CHAINS-1:0] pat_unload_mask;
+  logic                        run_go;
+  logic                        hold_reset;
+  logic                        keep_isolation;
 
   // Power
-  logic       run_start;
-  logic       kill;
-  logic       pwr_end;
-  lb_end_e    pwr_end_code;
-  logic       granted;
+  logic                        run_start;
+  logic                        kill;
+  logic                        pwr_end;
+  lb_end_e                     pwr_end_code;
+  logic                        granted;
 
   // Timing strobes
-  logic       occ_se_next;
-  logic       occ_clk_en_core_next;
-  logic       occ_clk_en_half_next;
-  logic       occ_prep;
-  logic       occ_advance;
-  logic       occ_shift_load;
-  logic       occ_so_release;
-  logic       occ_so_engage;
-  logic       occ_unload_done;
+  logic                        occ_se_next;
+  logic                        occ_clk_en_core_next;
+  logic                        occ_clk_en_half_next;
+  logic                        occ_prep;
+  logic                        occ_advance;
+  logic                        occ_shift_load;
+  logic                        occ_so_release;
+  logic                        occ_so_engage;
+  logic                        occ_unload_done;
 
   // Datapath
-  logic                  clk_data;
-  logic [NUM_CHAINS-1:0] weighted;
-  logic                  sig_valid;
-  logic [INTERVAL_W-1:0] sig_interval;
-  logic [MISR_W-1:0]     sig_value;
+  logic                        clk_data;
+  logic       [NUM_CHAINS-1:0] weighted;
+  logic                        sig_valid;
+  logic       [INTERVAL_W-1:0] sig_interval;
+  logic       [    MISR_W-1:0] sig_value;
 
   lb_rst_sync u_rst_sync (
-    .clk       (clk),
-    .rst_in_n  (rst_n),
-    .rst_out_n (rst_sync_n)
+      .clk      (clk),
+      .rst_in_n (rst_n),
+      .rst_out_n(rst_sync_n)
   );
 
   lb_acc #(
-    .CFG       (CFG),
-    .apb_req_t (apb_req_t),
-    .apb_rsp_t (apb_rsp_t)
+      .CFG      (CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
   ) u_acc (
-    .clk          (clk),
-    .rst_n        (rst_sync_n),
-    .apb_req      (apb_req),
-    .apb_rsp      (apb_rsp),
-    .prog         (prog),
-    .status       (status),
-    .busy         (busy),
-    .apb_start    (apb_start),
-    .apb_start_ok (apb_start_ok),
-    .clear_done   (clear_done),
-    .clear_missed (clear_missed),
-    .irq_enable   (irq_enable)
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .apb_req     (apb_req),
+      .apb_rsp     (apb_rsp),
+      .prog        (prog),
+      .status      (status),
+      .busy        (busy),
+      .apb_start   (apb_start),
+      .apb_start_ok(apb_start_ok),
+      .clear_done  (clear_done),
+      .clear_missed(clear_missed),
+      .irq_enable  (irq_enable)
   );
 
   lb_seq #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_seq (
-    .clk             (clk),
-    .rst_n           (rst_sync_n),
-    .prog            (prog),
-    .apb_start       (apb_start),
-    .apb_start_ok    (apb_start_ok),
-    .jtag_start      (jtag_start),
-    .jtag_start_ok   (jtag_start_ok),
-    .clear_done      (clear_done),
-    .clear_missed    (clear_missed),
-    .status          (status),
-    .busy            (busy),
-    .run_active      (run_active),
-    .prep            (occ_prep),
-    .pat             (pat),
-    .pat_seed        (pat_seed),
-    .pat_hold_seed   (pat_hold_seed),
-    .pat_unload_mask (pat_unload_mask),
-    .sig_valid       (sig_valid),
-    .sig_interval    (sig_interval),
-    .sig_value       (sig_value),
-    .run_go          (run_go),
-    .hold_reset      (hold_reset),
-    .keep_isolation  (keep_isolation),
-    .run_start       (run_start),
-    .kill            (kill),
-    .granted         (granted),
-    .pwr_end         (pwr_end),
-    .pwr_end_code    (pwr_end_code)
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .prog           (prog),
+      .apb_start      (apb_start),
+      .apb_start_ok   (apb_start_ok),
+      .jtag_start     (jtag_start),
+      .jtag_start_ok  (jtag_start_ok),
+      .clear_done     (clear_done),
+      .clear_missed   (clear_missed),
+      .status         (status),
+      .busy           (busy),
+      .run_active     (run_active),
+      .prep           (occ_prep),
+      .pat            (pat),
+      .pat_seed       (pat_seed),
+      .pat_hold_seed  (pat_hold_seed),
+      .pat_unload_mask(pat_unload_mask),
+      .sig_valid      (sig_valid),
+      .sig_interval   (sig_interval),
+      .sig_value      (sig_value),
+      .run_go         (run_go),
+      .hold_reset     (hold_reset),
+      .keep_isolation (keep_isolation),
+      .run_start      (run_start),
+      .kill           (kill),
+      .granted        (granted),
+      .pwr_end        (pwr_end),
+      .pwr_end_code   (pwr_end_code)
   );
 
   lb_pwr u_pwr (
-    .clk              (clk),
-    .rst_n            (rst_sync_n),
-    .pmu_req          (pmu_req),
-    .pmu_gnt          (pmu_gnt),
-    .pmu_abort        (pmu_abort),
-    .half_phase       (cut_rsp.half_phase),
-    .rereset          (prog.rereset),
-    .iso_hold         (prog.iso_hold),
-    .grant_timeout    (prog.grant_timeout),
-    .run_go           (run_go),
-    .hold_reset       (hold_reset),
-    .keep_isolation   (keep_isolation),
-    .se_next          (occ_se_next),
-    .clk_en_core_next (occ_clk_en_core_next),
-    .clk_en_half_next (occ_clk_en_half_next),
-    .unload_done      (occ_unload_done),
-    .run_start        (run_start),
-    .kill             (kill),
-    .granted          (granted),
-    .pwr_end          (pwr_end),
-    .pwr_end_code     (pwr_end_code),
-    .cut_test_mode    (cut_req.test_mode),
-    .cut_se           (cut_req.se),
-    .cut_clk_en_core  (cut_req.clk_en_core),
-    .cut_clk_en_half  (cut_req.clk_en_half),
-    .cut_rst_n        (cut_req.rst_n),
-    .iso_active       (iso_active)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .pmu_req         (pmu_req),
+      .pmu_gnt         (pmu_gnt),
+      .pmu_abort       (pmu_abort),
+      .half_phase      (cut_rsp.half_phase),
+      .rereset         (prog.rereset),
+      .iso_hold        (prog.iso_hold),
+      .grant_timeout   (prog.grant_timeout),
+      .run_go          (run_go),
+      .hold_reset      (hold_reset),
+      .keep_isolation  (keep_isolation),
+      .se_next         (occ_se_next),
+      .clk_en_core_next(occ_clk_en_core_next),
+      .clk_en_half_next(occ_clk_en_half_next),
+      .unload_done     (occ_unload_done),
+      .run_start       (run_start),
+      .kill            (kill),
+      .granted         (granted),
+      .pwr_end         (pwr_end),
+      .pwr_end_code    (pwr_end_code),
+      .cut_test_mode   (cut_req.test_mode),
+      .cut_se          (cut_req.se),
+      .cut_clk_en_core (cut_req.clk_en_core),
+      .cut_clk_en_half (cut_req.clk_en_half),
+      .cut_rst_n       (cut_req.rst_n),
+      .iso_active      (iso_active)
   );
 
   lb_occ u_occ (
-    .clk              (clk),
-    .rst_n            (rst_sync_n),
-    .shift_len        (prog.shift_len),
-    .shift_div        (prog.shift_div),
-    .window           (prog.window),
-    .core_pulses      (prog.core_pulses),
-    .half_pulses      (prog.half_pulses),
-    .stagger          (prog.stagger),
-    .se_lead          (prog.se_lead),
-    .se_trail         (prog.se_trail),
-    .se_settle        (prog.se_settle),
-    .so_release_lead  (prog.so_release),
-    .run_start        (run_start),
-    .kill             (kill),
-    .final_load       (pat.final_load),
-    .half_phase       (cut_rsp.half_phase),
-    .se_next          (occ_se_next),
-    .clk_en_core_next (occ_clk_en_core_next),
-    .clk_en_half_next (occ_clk_en_half_next),
-    .prep             (occ_prep),
-    .advance          (occ_advance),
-    .shift_load       (occ_shift_load),
-    .so_release       (occ_so_release),
-    .so_engage        (occ_so_engage),
-    .unload_done      (occ_unload_done)
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .shift_len       (prog.shift_len),
+      .shift_div       (prog.shift_div),
+      .window          (prog.window),
+      .core_pulses     (prog.core_pulses),
+      .half_pulses     (prog.half_pulses),
+      .stagger         (prog.stagger),
+      .se_lead         (prog.se_lead),
+      .se_trail        (prog.se_trail),
+      .se_settle       (prog.se_settle),
+      .so_release_lead (prog.so_release),
+      .run_start       (run_start),
+      .kill            (kill),
+      .final_load      (pat.final_load),
+      .half_phase      (cut_rsp.half_phase),
+      .se_next         (occ_se_next),
+      .clk_en_core_next(occ_clk_en_core_next),
+      .clk_en_half_next(occ_clk_en_half_next),
+      .prep            (occ_prep),
+      .advance         (occ_advance),
+      .shift_load      (occ_shift_load),
+      .so_release      (occ_so_release),
+      .so_engage       (occ_so_engage),
+      .unload_done     (occ_unload_done)
   );
 
   // Pattern datapath clock
   lb_clk_gate u_clk_gate_data (
-    .clk      (clk),
-    .enable   (run_active),
-    .test_en  (1'b0),
-    .clk_out  (clk_data)
+      .clk    (clk),
+      .enable (run_active),
+      .test_en(1'b0),
+      .clk_out(clk_data)
   );
 
   lb_prpg u_prpg (
-    .clk          (clk_data),
-    .rst_n        (rst_sync_n),
-    .prep         (occ_prep),
-    .pat          (pat),
-    .seed         (pat_seed),
-    .advance      (occ_advance),
-    .weight_plane (prog.weight_plane),
-    .weighted     (weighted)
+      .clk         (clk_data),
+      .rst_n       (rst_sync_n),
+      .prep        (occ_prep),
+      .pat         (pat),
+      .seed        (pat_seed),
+      .advance     (occ_advance),
+      .weight_plane(prog.weight_plane),
+      .weighted    (weighted)
   );
 
   lb_hold u_hold (
-    .clk          (clk_data),
-    .rst_n        (rst_sync_n),
-    .run_start    (run_start),
-    .kill         (kill),
-    .prep         (occ_prep),
-    .pat          (pat),
-    .hold_seed    (pat_hold_seed),
-    .advance      (occ_advance),
-    .shift_load   (occ_shift_load),
-    .so_release   (occ_so_release),
-    .so_engage    (occ_so_engage),
-    .unload_done  (occ_unload_done),
-    .density      (prog.hold_density),
-    .hold_enable  (prog.hold_enable),
-    .weighted     (weighted),
-    .cut_si       (cut_req.si),
-    .cut_so_gate  (cut_req.so_gate)
+      .clk        (clk_data),
+      .rst_n      (rst_sync_n),
+      .run_start  (run_start),
+      .kill       (kill),
+      .prep       (occ_prep),
+      .pat        (pat),
+      .hold_seed  (pat_hold_seed),
+      .advance    (occ_advance),
+      .shift_load (occ_shift_load),
+      .so_release (occ_so_release),
+      .so_engage  (occ_so_engage),
+      .unload_done(occ_unload_done),
+      .density    (prog.hold_density),
+      .hold_enable(prog.hold_enable),
+      .weighted   (weighted),
+      .cut_si     (cut_req.si),
+      .cut_so_gate(cut_req.so_gate)
   );
 
   lb_cmp #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_cmp (
-    .clk          (clk_data),
-    .rst_n        (rst_sync_n),
-    .cut_so       (cut_rsp.so),
-    .shift_load   (occ_shift_load),
-    .prep         (occ_prep),
-    .pat          (pat),
-    .unload_mask  (pat_unload_mask),
-    .shift_len    (prog.shift_len),
-    .sig_valid    (sig_valid),
-    .sig_interval (sig_interval),
-    .sig_value    (sig_value)
+      .clk         (clk_data),
+      .rst_n       (rst_sync_n),
+      .cut_so      (cut_rsp.so),
+      .shift_load  (occ_shift_load),
+      .prep        (occ_prep),
+      .pat         (pat),
+      .unload_mask (pat_unload_mask),
+      .shift_len   (prog.shift_len),
+      .sig_valid   (sig_valid),
+      .sig_interval(sig_interval),
+      .sig_value   (sig_value)
   );
 
   // Stimulation clamps
   for (genvar bit_index = 0; bit_index < STIM_W; bit_index++) begin : g_iso
     lb_iso_cell u_iso (
-      .data_in  (stim_in[bit_index]),
-      .isolate  (iso_active),
-      .safe     (CFG.stim_safe[bit_index]),
-      .data_out (stim_out[bit_index])
+        .data_in (stim_in[bit_index]),
+        .isolate (iso_active),
+        .safe    (CFG.stim_safe[bit_index]),
+        .data_out(stim_out[bit_index])
     );
   end
 
@@ -276,25 +276,27 @@ module lb_core
     @(posedge clk) disable iff (!rst_sync_n)
       (cut_req.clk_en_core || cut_req.clk_en_half || cut_req.se) |-> cut_req.test_mode;
   endproperty
-  a_enables_need_test_mode : assert property (p_enables_need_test_mode);
+  a_enables_need_test_mode :
+  assert property (p_enables_need_test_mode);
 
   property p_test_mode_isolated;
-    @(posedge clk) disable iff (!rst_sync_n)
-      cut_req.test_mode |-> iso_active;
+    @(posedge clk) disable iff (!rst_sync_n) cut_req.test_mode |-> iso_active;
   endproperty
-  a_test_mode_isolated : assert property (p_test_mode_isolated);
+  a_test_mode_isolated :
+  assert property (p_test_mode_isolated);
 
   property p_half_enable_on_phase;
-    @(posedge clk) disable iff (!rst_sync_n)
-      cut_req.clk_en_half |-> cut_rsp.half_phase;
+    @(posedge clk) disable iff (!rst_sync_n) cut_req.clk_en_half |-> cut_rsp.half_phase;
   endproperty
-  a_half_enable_on_phase : assert property (p_half_enable_on_phase);
+  a_half_enable_on_phase :
+  assert property (p_half_enable_on_phase);
 
   property p_datapath_clock_on;
     @(posedge clk) disable iff (!rst_sync_n)
       (occ_prep || occ_advance || occ_shift_load) |-> run_active;
   endproperty
-  a_datapath_clock_on : assert property (p_datapath_clock_on);
+  a_datapath_clock_on :
+  assert property (p_datapath_clock_on);
 `endif
 
 endmodule

@@ -2,58 +2,58 @@
 module lb_field
   import lb_pkg::*;
 #(
-  parameter lb_cfg_t CFG = LB_CFG_DEFAULT,
-  parameter type apb_req_t = lb_pkg::apb_req_t,
-  parameter type apb_rsp_t = lb_pkg::apb_rsp_t,
-  parameter type cut_req_t = lb_pkg::cut_req_t,
-  parameter type cut_rsp_t = lb_pkg::cut_rsp_t,
-  localparam int unsigned STIM_W = int'(CFG.stim_width)
+    parameter lb_cfg_t CFG = LB_CFG_DEFAULT,
+    parameter type apb_req_t = lb_pkg::apb_req_t,
+    parameter type apb_rsp_t = lb_pkg::apb_rsp_t,
+    parameter type cut_req_t = lb_pkg::cut_req_t,
+    parameter type cut_rsp_t = lb_pkg::cut_rsp_t,
+    localparam int unsigned STIM_W = int'(CFG.stim_width)
 ) (
-  input  logic              clk,
-  input  logic              rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  apb_req_t          apb_req,
-  output apb_rsp_t          apb_rsp,
-  output logic              irq,
+    input  apb_req_t apb_req,
+    output apb_rsp_t apb_rsp,
+    output logic     irq,
 
-  output logic              pmu_req,
-  input  logic              pmu_gnt,
-  input  logic              pmu_abort,
+    output logic pmu_req,
+    input  logic pmu_gnt,
+    input  logic pmu_abort,
 
-  output cut_req_t          cut_req,
-  input  cut_rsp_t          cut_rsp,
+    output cut_req_t cut_req,
+    input  cut_rsp_t cut_rsp,
 
-  input  logic [STIM_W-1:0] stim_in,
-  output logic [STIM_W-1:0] stim_out,
-  output logic              iso_active,
-  output logic              fail_lock
+    input  logic [STIM_W-1:0] stim_in,
+    output logic [STIM_W-1:0] stim_out,
+    output logic              iso_active,
+    output logic              fail_lock
 );
 
   logic jtag_start_ok;
 
   lb_core #(
-    .CFG       (CFG),
-    .apb_req_t (apb_req_t),
-    .apb_rsp_t (apb_rsp_t),
-    .cut_req_t (cut_req_t),
-    .cut_rsp_t (cut_rsp_t)
+      .CFG      (CFG),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t),
+      .cut_req_t(cut_req_t),
+      .cut_rsp_t(cut_rsp_t)
   ) u_core (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .apb_req       (apb_req),
-    .apb_rsp       (apb_rsp),
-    .irq           (irq),
-    .pmu_req       (pmu_req),
-    .pmu_gnt       (pmu_gnt),
-    .pmu_abort     (pmu_abort),
-    .cut_req       (cut_req),
-    .cut_rsp       (cut_rsp),
-    .stim_in       (stim_in),
-    .stim_out      (stim_out),
-    .iso_active    (iso_active),
-    .fail_lock     (fail_lock),
-    .jtag_start    (1'b0),
-    .jtag_start_ok (jtag_start_ok)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .apb_req      (apb_req),
+      .apb_rsp      (apb_rsp),
+      .irq          (irq),
+      .pmu_req      (pmu_req),
+      .pmu_gnt      (pmu_gnt),
+      .pmu_abort    (pmu_abort),
+      .cut_req      (cut_req),
+      .cut_rsp      (cut_rsp),
+      .stim_in      (stim_in),
+      .stim_out     (stim_out),
+      .iso_active   (iso_active),
+      .fail_lock    (fail_lock),
+      .jtag_start   (1'b0),
+      .jtag_start_ok(jtag_start_ok)
   );
 
 `ifndef SYNTHESIS

@@ -38,13 +38,13 @@ package lb_pkg;
   localparam int unsigned APB_DATA_W = 32;
 
   typedef struct packed {
-    logic                      psel;
-    logic                      penable;
-    logic                      pwrite;
-    logic [2:0]                pprot;
-    logic [APB_ADDR_W-1:0]     paddr;
-    logic [APB_DATA_W-1:0]     pwdata;
-    logic [APB_DATA_W/8-1:0]   pstrb;
+    logic                    psel;
+    logic                    penable;
+    logic                    pwrite;
+    logic [2:0]              pprot;
+    logic [APB_ADDR_W-1:0]   paddr;
+    logic [APB_DATA_W-1:0]   pwdata;
+    logic [APB_DATA_W/8-1:0] pstrb;
   } apb_req_t;
 
   typedef struct packed {
@@ -71,29 +71,29 @@ package lb_pkg;
 
   // Weight codes, one per chain and set
   typedef enum logic [WCODE_W-1:0] {
-    WEIGHT_1_8  = 3'd0,
-    WEIGHT_1_4  = 3'd1,
-    WEIGHT_1_2  = 3'd2,
-    WEIGHT_3_4  = 3'd3,
-    WEIGHT_7_8  = 3'd4
+    WEIGHT_1_8 = 3'd0,
+    WEIGHT_1_4 = 3'd1,
+    WEIGHT_1_2 = 3'd2,
+    WEIGHT_3_4 = 3'd3,
+    WEIGHT_7_8 = 3'd4
   } lb_weight_e;
 
   typedef logic [NUM_CHAINS-1:0][WCODE_W-1:0] lb_wset_t;
 
   // Configuration check results, lowest code wins
   typedef enum logic [3:0] {
-    ERR_NONE         = 4'd0,
-    ERR_SHIFT_DIV    = 4'd1,
-    ERR_SHIFT_LEN    = 4'd2,
-    ERR_SHORT_SHIFT  = 4'd3,
-    ERR_COUNT        = 4'd4,
-    ERR_SCHEDULE     = 4'd5,
-    ERR_FIELD        = 4'd6,
-    ERR_WINDOW       = 4'd7,
-    ERR_ODD_WINDOW   = 4'd8,
-    ERR_ZERO_SEED    = 4'd9,
-    ERR_UNMASKED_X   = 4'd10,
-    ERR_MODE         = 4'd11
+    ERR_NONE        = 4'd0,
+    ERR_SHIFT_DIV   = 4'd1,
+    ERR_SHIFT_LEN   = 4'd2,
+    ERR_SHORT_SHIFT = 4'd3,
+    ERR_COUNT       = 4'd4,
+    ERR_SCHEDULE    = 4'd5,
+    ERR_FIELD       = 4'd6,
+    ERR_WINDOW      = 4'd7,
+    ERR_ODD_WINDOW  = 4'd8,
+    ERR_ZERO_SEED   = 4'd9,
+    ERR_UNMASKED_X  = 4'd10,
+    ERR_MODE        = 4'd11
   } lb_err_e;
 
   // Start sources, in priority order
@@ -106,47 +106,47 @@ package lb_pkg;
 
   // Run program: every field is a register, and its reset value is the POST program
   typedef struct packed {
-    logic [LEN_W-1:0]                             shift_len;
-    logic [DIV_W-1:0]                             shift_div;
-    logic [WINDOW_W-1:0]                          window;
-    logic [PULSE_W-1:0]                           core_pulses;
-    logic [PULSE_W-1:0]                           half_pulses;
-    logic [DEAD_W-1:0]                            stagger;
-    logic [DEAD_W-1:0]                            se_lead;
-    logic [DEAD_W-1:0]                            se_trail;
-    logic [DEAD_W-1:0]                            se_settle;
-    logic [DEAD_W-1:0]                            so_release;
-    logic [PATTERN_W-1:0]                         patterns;
-    logic [3:0]                                   intervals;
-    logic [DENSITY_W-1:0]                         hold_density;
-    logic [NUM_CHAINS-1:0]                        hold_enable;
-    logic [NUM_WSETS-1:0][RUN_LEN_W-1:0]          run_length;
-    logic [EXIT_W-1:0]                            rereset;
-    logic [EXIT_W-1:0]                            iso_hold;
-    logic [TIMEOUT_W-1:0]                         grant_timeout;
-    logic [TIMEOUT_W-1:0]                         retry_delay;
-    logic [PRESCALE_W-1:0]                        timer_prescale;
-    logic [PERIOD_W-1:0]                          timer_period;
-    logic                                         period_enable;
-    logic                                         compressed;
-    logic [NUM_INTERVALS-1:0][PRPG_W-1:0]         seed;
-    logic [NUM_INTERVALS-1:0][HOLD_W-1:0]         hold_seed;
-    logic [NUM_INTERVALS-1:0][NUM_CHAINS-1:0]     x_mask;
+    logic [LEN_W-1:0]                                  shift_len;
+    logic [DIV_W-1:0]                                  shift_div;
+    logic [WINDOW_W-1:0]                               window;
+    logic [PULSE_W-1:0]                                core_pulses;
+    logic [PULSE_W-1:0]                                half_pulses;
+    logic [DEAD_W-1:0]                                 stagger;
+    logic [DEAD_W-1:0]                                 se_lead;
+    logic [DEAD_W-1:0]                                 se_trail;
+    logic [DEAD_W-1:0]                                 se_settle;
+    logic [DEAD_W-1:0]                                 so_release;
+    logic [PATTERN_W-1:0]                              patterns;
+    logic [3:0]                                        intervals;
+    logic [DENSITY_W-1:0]                              hold_density;
+    logic [NUM_CHAINS-1:0]                             hold_enable;
+    logic [NUM_WSETS-1:0][RUN_LEN_W-1:0]               run_length;
+    logic [EXIT_W-1:0]                                 rereset;
+    logic [EXIT_W-1:0]                                 iso_hold;
+    logic [TIMEOUT_W-1:0]                              grant_timeout;
+    logic [TIMEOUT_W-1:0]                              retry_delay;
+    logic [PRESCALE_W-1:0]                             timer_prescale;
+    logic [PERIOD_W-1:0]                               timer_period;
+    logic                                              period_enable;
+    logic                                              compressed;
+    logic [NUM_INTERVALS-1:0][PRPG_W-1:0]              seed;
+    logic [NUM_INTERVALS-1:0][HOLD_W-1:0]              hold_seed;
+    logic [NUM_INTERVALS-1:0][NUM_CHAINS-1:0]          x_mask;
     logic [NUM_WSETS-1:0][WCODE_W-1:0][NUM_CHAINS-1:0] weight_plane;
-    logic [NUM_INTERVALS-1:0][MISR_W-1:0]         golden;
-    logic [NUM_CHAINS-1:0]                        compactor_mask;
+    logic [NUM_INTERVALS-1:0][MISR_W-1:0]              golden;
+    logic [NUM_CHAINS-1:0]                             compactor_mask;
   } lb_prog_t;
 
   // One configuration struct for both builds
   typedef struct packed {
-    logic                                 mfg;
-    logic                                 post_enable;
-    logic [NUM_CHAINS-1:0][LEN_W-1:0]     chain_length;
-    logic [NUM_CHAINS-1:0]                x_source_chains;
-    logic [7:0]                           stim_width;
-    logic [STIM_MAX_W-1:0]                stim_safe;
-    logic [31:0]                          idcode;
-    lb_prog_t                             post;
+    logic                             mfg;
+    logic                             post_enable;
+    logic [NUM_CHAINS-1:0][LEN_W-1:0] chain_length;
+    logic [NUM_CHAINS-1:0]            x_source_chains;
+    logic [7:0]                       stim_width;
+    logic [STIM_MAX_W-1:0]            stim_safe;
+    logic [31:0]                      idcode;
+    lb_prog_t                         post;
   } lb_cfg_t;
 
   // Per-pattern descriptor, presented by lb_seq and taken at the prep strobe
@@ -184,52 +184,60 @@ package lb_pkg;
     END_TIMEOUT = 2'd2
   } lb_end_e;
 
-  // Default POST program (uniform weights, nothing masked, golden left at zero)
+  // Default POST program (uniform weights, nothing masked, golden left at zero).
+  // The patterns are positional because Icarus does not take named ones.
   localparam lb_prog_t LB_PROG_DEFAULT = '{
-    shift_len:      9'd256,
-    shift_div:      5'd4,
-    window:         8'd24,
-    core_pulses:    2'd1,
-    half_pulses:    2'd1,
-    stagger:        4'd4,
-    se_lead:        4'd4,
-    se_trail:       4'd4,
-    se_settle:      4'd4,
-    so_release:     4'd2,
-    patterns:       16'd512,
-    intervals:      4'd8,
-    hold_density:   4'd0,
-    hold_enable:    '1,
-    run_length:     {16'd0, 16'd0, 16'd0, 16'd1},
-    rereset:        8'd16,
-    iso_hold:       8'd16,
-    grant_timeout:  24'd65536,
-    retry_delay:    24'd65536,
-    timer_prescale: 16'd1023,
-    timer_period:   32'd1000,
-    period_enable:  1'b0,
-    compressed:     1'b0,
-    seed:           {64'h8F1D_53C2_A6B4_7E09, 64'h2C47_E19A_5B03_D8F6,
-                     64'hD36A_0F85_1CB7_294E, 64'h6B90_C4E2_7A1F_35D8,
-                     64'hA5F0_3D69_E812_C74B, 64'h1E84_B7A3_5C6D_F092,
-                     64'h73C9_2E0B_94F1_6AD5, 64'h5A3C_96E1_0F7B_D248},
-    hold_seed:      {16'h9E37, 16'h4C1B, 16'hB5A2, 16'h2D6F,
-                     16'hE0C9, 16'h71F4, 16'h3A8D, 16'hC65B},
-    x_mask:         '0,
-    weight_plane:   {4{32'h0, 32'hFFFF_FFFF, 32'h0}},
-    golden:         '0,
-    compactor_mask: '0
+      9'd256,  // shift_len
+      5'd4,  // shift_div
+      8'd24,  // window
+      2'd1,  // core_pulses
+      2'd1,  // half_pulses
+      4'd4,  // stagger
+      4'd4,  // se_lead
+      4'd4,  // se_trail
+      4'd4,  // se_settle
+      4'd2,  // so_release
+      16'd512,  // patterns
+      4'd8,  // intervals
+      4'd0,  // hold_density
+      '1,  // hold_enable
+      {16'd0, 16'd0, 16'd0, 16'd1},  // run_length
+      8'd16,  // rereset
+      8'd16,  // iso_hold
+      24'd65536,  // grant_timeout
+      24'd65536,  // retry_delay
+      16'd1023,  // timer_prescale
+      32'd1000,  // timer_period
+      1'b0,  // period_enable
+      1'b0,  // compressed
+      {  // seed
+        64'h8F1D_53C2_A6B4_7E09,
+        64'h2C47_E19A_5B03_D8F6,
+        64'hD36A_0F85_1CB7_294E,
+        64'h6B90_C4E2_7A1F_35D8,
+        64'hA5F0_3D69_E812_C74B,
+        64'h1E84_B7A3_5C6D_F092,
+        64'h73C9_2E0B_94F1_6AD5,
+        64'h5A3C_96E1_0F7B_D248
+      },
+      {
+        16'h9E37, 16'h4C1B, 16'hB5A2, 16'h2D6F, 16'hE0C9, 16'h71F4, 16'h3A8D, 16'hC65B
+      },  // hold_seed
+      '0,  // x_mask
+      {4{32'h0, 32'hFFFF_FFFF, 32'h0}},  // weight_plane
+      '0,  // golden
+      '0  // compactor_mask
   };
 
   localparam lb_cfg_t LB_CFG_DEFAULT = '{
-    mfg:             1'b0,
-    post_enable:     1'b1,
-    chain_length:    {NUM_CHAINS{9'd256}},
-    x_source_chains: '0,
-    stim_width:      8'd16,
-    stim_safe:       '0,
-    idcode:          32'h1B15_7A01,
-    post:            LB_PROG_DEFAULT
+      1'b0,  // mfg
+      1'b1,  // post_enable
+      {NUM_CHAINS{9'd256}},  // chain_length
+      '0,  // x_source_chains
+      8'd16,  // stim_width
+      '0,  // stim_safe
+      32'h1B15_7A01,  // idcode
+      LB_PROG_DEFAULT  // post
   };
 
 endpackage
