@@ -21,7 +21,7 @@ SLANG_LINT     := slang -Werror --quiet
 export PIP_CACHE_DIR := $(abspath $(BUILD)/pip-cache)
 export CCACHE_DIR    ?= $(abspath $(BUILD)/ccache)
 
-.PHONY: all lint elab test const venv mutants mutants-draw format-check clean \
+.PHONY: all lint elab test const venv mutants mutants-draw format-check clean synth \
 	print-builds $(addprefix lint-,$(BUILDS))
 
 all: lint elab test
@@ -61,6 +61,17 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/lb_field.log -s syn/elab.ys > /dev/null
 	$(HOST_PY) scripts/check_elab.py $(BUILD)/elab/lb_field.log
+
+# OpenROAD flow synthesis of the field build on ASAP7 and its timing report
+FLOW_HOME  ?= /opt/orfs/flow
+SYNTH_DIR  := $(abspath $(BUILD)/synth)
+SYNTH_FLOW := $(MAKE) --no-print-directory -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYNTH_DIR) NUM_CORES=2
+
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	$(SYNTH_FLOW) synth
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(abspath syn/report.tcl) RUN_LOG_NAME_STEM=report
 
 test: venv
 	$(HOST_PY) scripts/run_tests.py $(TESTS)
