@@ -339,7 +339,7 @@ reset but its stimulation outputs stay isolated.
      - a chain in ``CFG.x_source_chains`` is clear in XMASK[k] for some k < I
    * - 11
      - MODE
-     - compressed mode requested in a build without it
+     - compressed mode requested in a build without it, or with D = 2
 
 With NC core pulses and NH half pulses the window must hold
 
@@ -634,3 +634,198 @@ Constants
 PRPG_POLY, MISR_POLY, HOLD_POLY, PRPG_TAPS and HOLD_TAPS. Each polynomial is
 stored without its leading term (bit i is the coefficient of x^i) and is
 checked for primitivity with galois.
+
+Manufacturing build
+-------------------
+
+``lb_mfg`` has every port and register of ``lb_field`` and adds a JTAG TAP,
+compressed scan for a tester, and the interval signature store. It is built
+with ``CFG.mfg`` set, and the field build contains none of this logic.
+
+Added ports
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``tck``
+     - in
+     - 1
+     - JTAG test clock, asynchronous to ``clk``
+   * - ``trst_n``
+     - in
+     - 1
+     - asynchronous active-low TAP reset
+   * - ``tms``, ``tdi``
+     - in
+     - 1
+     - JTAG mode select and data in, sampled on the rising edge of ``tck``
+   * - ``tdo``, ``tdo_en``
+     - out
+     - 1
+     - JTAG data out and its output enable, both changing on the falling edge of ``tck``
+   * - ``chan_in``
+     - in
+     - 4
+     - tester channel inputs to the decompressor
+   * - ``chan_out``
+     - out
+     - 4
+     - compacted responses to the tester, a flop output
+   * - ``chan_strobe``
+     - out
+     - 1
+     - high in the cycle in which ``chan_in`` is sampled and ``chan_out`` is valid
+
+Added registers
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 10 64
+
+   * - address
+     - name
+     - access
+     - fields
+   * - 0x040
+     - MODE
+     - RW
+     - [0] COMPRESSED (reset value ``CFG.post.compressed``)
+   * - 0x044
+     - COMP_MASK
+     - RW
+     - [31:0] compactor mask, bit c set removes chain c from the compactor
+       (reset value ``CFG.post.compactor_mask``)
+   * - 0x300 + 8k
+     - SIG_LO[k]
+     - RO
+     - signature of interval k from the last weighted run, bits [31:0]
+   * - 0x304 + 8k
+     - SIG_HI[k]
+     - RO
+     - bits [63:32] of the same
+
+Each SIG[k] is written when the signature of interval k is compared, and
+cleared when a run is accepted. MODE and COMP_MASK are locked while BUSY is set
+like every program register. In the field build these addresses are unmapped.
+
+TAP
+~~~
+
+The TAP is the IEEE 1149.1 state machine on ``tck`` and ``trst_n`` with a
+4-bit instruction register. It enters Test-Logic-Reset on ``trst_n`` low or five
+``tck`` cycles with ``tms`` high, and selects IDCODE there. Capture-IR loads
+0b0101. Instruction codes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 14 60
+
+   * - code
+     - name
+     - DR length
+     - data register
+   * - 0b0001
+     - IDCODE
+     - 32
+     - ``CFG.idcode``
+   * - 0b0010
+     - REGACC
+     - 45
+     - one register access, below
+   * - 0b0011
+     - STATUS
+     - 8
+     - [0] BUSY, [1] DONE, [2] PASS, [3] FAIL, [4] LOCK, [5] POST_PENDING,
+       [6] the last JTAG start was refused, [7] an access was abandoned
+   * - 0b1111 and every other code
+     - BYPASS
+     - 1
+     - captures 0
+
+Data registers shift least significant bit first. The STATUS bits are each
+synchronized into ``tck`` on their own, so a capture can mix bits from two
+adjacent ``clk`` cycles.
+
+REGACC carries [31:0] DATA, [41:32] ADDR (``paddr[11:2]``), [42] WRITE and
+[44:43] RESULT. Update-DR starts one access with WRITE, ADDR and DATA, unless an
+access is still in flight, in which case the update is ignored. Capture-DR
+loads RESULT, the WRITE and ADDR of the last access, and its read data (or the
+written data for a write):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - RESULT
+     - meaning
+   * - 0
+     - done: the last access completed (also the value after a TAP reset)
+   * - 1
+     - busy: the access is still in flight
+   * - 2
+     - refused: an unmapped or locked address, or a start that could not be
+       taken, with the same rules as ``pslverr`` on APB
+   * - 3
+     - abandoned: a reset of the ``clk`` domain ended the access, and it was
+       not performed
+
+An access crosses to ``clk`` by a four-phase handshake through ``lb_sync``
+flops. A JTAG write of CTRL with START set is a JTAG start, which ranks below
+POST and above APB. APB and JTAG accesses that meet in one ``clk`` cycle are
+served APB first, and the JTAG access completes in a later cycle. After a reset
+of the ``clk`` domain the ``clk`` side accepts no request until it has seen the
+request low, and the reset is reported to ``tck`` so that an access that was in
+flight captures RESULT 3 and is never performed. A reset of the TAP alone
+leaves an access that has already crossed to ``clk`` to complete, or drops one
+that has not, but never performs part of one.
+
+Compressed scan
+~~~~~~~~~~~~~~~
+
+With MODE.COMPRESSED set a run loads deterministic patterns from the tester
+instead of the PRPG. Weighting, holding, the MISR and the golden compare are
+bypassed, and a completed run sets DONE but neither PASS nor FAIL. All timing
+comes from the weighted mode, except that every load (the final unload
+included) starts with P_INIT = 8 fill periods of D cycles, in which the
+decompressor is filled and no shift edge is given. The pattern period is
+(L + P_INIT)·D + W, the final unload takes (L + P_INIT)·D cycles, and the run
+length is
+
+  T = T_entry + N·((L + P_INIT)·D + W) + (L + P_INIT)·D + T_exit
+
+Compressed mode needs D ≥ 3, and the configuration check refuses it with
+D = 2 (MODE, code 11). The unmasked-X check applies the compactor mask: a chain
+in ``CFG.x_source_chains`` that is clear in COMP_MASK is refused with
+UNMASKED_X.
+
+Periods of a load are numbered j = 0 .. P_INIT + L − 1 from the load's first
+cycle T0, and period j starts in Tj = T0 + j·D. Periods j ≥ P_INIT are the
+shift periods s = j − P_INIT, with every event of the weighted mode.
+``chan_strobe`` is high in cycle Tj − 2 of every period, and in the final
+unload also in cycle X0 − 2.
+
+The decompressor is a 32-bit ring, a Galois LFSR on RING_POLY, cleared before
+every load. At each strobe it steps and takes the channel inputs sampled at the
+end of the strobe cycle:
+
+  R' = (R << 1) XOR (R[31] ? RING_POLY : 0) XOR V
+
+where V has ``chan_in[i]`` at bit 8i. In shift period s the chain-input
+register takes, for chain c, the XOR of the three ring bits ``DECOMP_TAPS[c]``
+of the ring after that period's strobe. The chain inputs keep their value
+through the fill periods.
+
+The compactor XORs the chain-output register, masked by COMP_MASK and by the
+chain lengths, into four channels (chain c into channel c mod 4), and
+registers the result. At the strobe of period j ≥ P_INIT + 1, ``chan_out`` holds
+the compacted unload sample of period j − 1. At the strobe of period 0 it holds
+the last sample of the previous load, and at the extra strobe of the final
+unload the last sample of that unload. At the strobes of periods 1 to P_INIT it
+is zero.
