@@ -34,12 +34,23 @@ module lb_core
     output logic              fail_lock,
 
     // Manufacturing start, tied off in the field build
-    input  logic jtag_start,
-    output logic jtag_start_ok
+    input  logic                    tck,
+    input  logic                    trst_n,
+    input  logic                    tms,
+    input  logic                    tdi,
+    output logic                    tdo,
+    output logic                    tdo_en,
+    input  logic [NUM_CHANNELS-1:0] chan_in,
+    output logic [NUM_CHANNELS-1:0] chan_out,
+    output logic                    chan_strobe
 );
 
   // Reset
   logic                        rst_sync_n;
+
+  // Manufacturing start
+  logic                        jtag_start;
+  logic                        jtag_start_ok;
 
   // Register file
   lb_prog_t                    prog;
@@ -256,6 +267,17 @@ module lb_core
       .sig_interval(sig_interval),
       .sig_value   (sig_value)
   );
+
+  // Manufacturing parts, removed from the field build
+  if (CFG.mfg) begin : g_mfg
+    $error("lb_core: the manufacturing build is not available yet");
+  end else begin : g_field
+    assign jtag_start  = 1'b0;
+    assign tdo         = 1'b0;
+    assign tdo_en      = 1'b0;
+    assign chan_out    = '0;
+    assign chan_strobe = 1'b0;
+  end
 
   // Stimulation clamps
   for (genvar bit_index = 0; bit_index < STIM_W; bit_index++) begin : g_iso

@@ -29,7 +29,11 @@ module lb_field
     output logic              fail_lock
 );
 
-  logic jtag_start_ok;
+  // Manufacturing ports, unused in this build
+  logic                    tdo;
+  logic                    tdo_en;
+  logic [NUM_CHANNELS-1:0] chan_out;
+  logic                    chan_strobe;
 
   lb_core #(
       .CFG      (CFG),
@@ -38,22 +42,29 @@ module lb_field
       .cut_req_t(cut_req_t),
       .cut_rsp_t(cut_rsp_t)
   ) u_core (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .apb_req      (apb_req),
-      .apb_rsp      (apb_rsp),
-      .irq          (irq),
-      .pmu_req      (pmu_req),
-      .pmu_gnt      (pmu_gnt),
-      .pmu_abort    (pmu_abort),
-      .cut_req      (cut_req),
-      .cut_rsp      (cut_rsp),
-      .stim_in      (stim_in),
-      .stim_out     (stim_out),
-      .iso_active   (iso_active),
-      .fail_lock    (fail_lock),
-      .jtag_start   (1'b0),
-      .jtag_start_ok(jtag_start_ok)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb_req    (apb_req),
+      .apb_rsp    (apb_rsp),
+      .irq        (irq),
+      .pmu_req    (pmu_req),
+      .pmu_gnt    (pmu_gnt),
+      .pmu_abort  (pmu_abort),
+      .cut_req    (cut_req),
+      .cut_rsp    (cut_rsp),
+      .stim_in    (stim_in),
+      .stim_out   (stim_out),
+      .iso_active (iso_active),
+      .fail_lock  (fail_lock),
+      .tck        (1'b0),
+      .trst_n     (1'b0),
+      .tms        (1'b0),
+      .tdi        (1'b0),
+      .tdo        (tdo),
+      .tdo_en     (tdo_en),
+      .chan_in    ('0),
+      .chan_out   (chan_out),
+      .chan_strobe(chan_strobe)
   );
 
 `ifndef SYNTHESIS
