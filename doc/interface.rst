@@ -235,7 +235,8 @@ writes. Unlisted addresses, and bits not listed in a register, read as zero.
      - golden signature of interval k, bits [63:32]
 
 Every RW register resets to its field of ``CFG.post``, so the reset state of
-the register file is the POST program. STATUS resets to zero, except that BUSY
+the register file is the POST program. In CTRL, PERIOD_EN resets to
+``CFG.post.period_enable`` and IRQ_EN to zero. STATUS resets to zero, except that BUSY
 and POST_PENDING reset to ``CFG.post_enable``.
 
 APB behaviour
@@ -559,7 +560,9 @@ Isolation
 Isolation is on from the cycle after the grant is taken until the release
 described under Exit. While it is on, ``stim_out`` equals ``CFG.stim_safe``.
 Isolation is also on while ``rst_n`` is low, while POST is pending and while the
-fail lock is set.
+fail lock is set. The one exception is a passing run that clears an older lock:
+its isolation is released in cycle X0 + RERESET + ISO_HOLD, one cycle before
+DONE clears the lock.
 
 Abort and kill path
 ~~~~~~~~~~~~~~~~~~~
@@ -589,7 +592,8 @@ An abort seen before the grant has been taken only withdraws the request:
 ``pmu_req`` falls, ABORTED and DONE are set, and no CUT control output or
 stimulation output moves.
 
-Interval compares are never discarded by an abort. Every interval whose last
+Interval compares are never discarded by an abort. An aborted run sets FAIL
+when a mismatch was recorded before the kill. Every interval whose last
 unload sample was taken before the kill is compared and recorded, so a
 mismatch that is recorded in the same cycle as the abort, or before it, sets
 the fail lock. An aborted run never sets PASS.
@@ -621,8 +625,10 @@ Resets
 
 A reset of the ``clk`` domain forces, asynchronously, ``cut_req.rst_n`` low,
 isolation on, test mode, scan enable, ``so_gate``, both enables and ``si`` low,
-and ``pmu_req`` low. ``pready`` is low while the reset is asserted, so no APB
-transfer completes. After the release every register holds its reset value,
+and ``pmu_req`` low. The reset passes a two-flop synchronizer, so the domain
+leaves reset at the second rising edge of ``clk`` after ``rst_n`` rises, and
+this edge is what "the release" means below. ``pready`` is low until then, so
+no APB transfer completes in reset. After the release every register holds its reset value,
 the fail lock is clear, and POST is pending when ``CFG.post_enable`` is set. An
 APB access in the first cycle after the release is served normally, and with
 POST pending a write in that cycle gets ``pslverr`` because BUSY is set.

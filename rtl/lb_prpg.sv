@@ -75,13 +75,13 @@ module lb_prpg
   // Pattern setup and LFSR
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state  <= '0;
-      wset   <= '0;
+      state <= '0;
+      wset  <= '0;
     end else if (prep) begin
       if (pat.reseed) begin
         state <= seed;
       end
-      wset   <= pat.wset;
+      wset <= pat.wset;
     end else if (step) begin
       state <= state_next;
     end
@@ -98,6 +98,18 @@ module lb_prpg
 
   // Invariants
 `ifndef SYNTHESIS
+  // The gated clock may stop across a reset, so checks that look back one
+  // edge wait for the first edge after it.
+  logic checks_armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_armed <= 1'b0;
+    end else begin
+      checks_armed <= 1'b1;
+    end
+  end
+
   property p_prep_alone;
     @(posedge clk) disable iff (!rst_n) prep |-> !advance;
   endproperty
@@ -112,7 +124,7 @@ module lb_prpg
   assert property (p_state_live);
 
   property p_frozen_state;
-    @(posedge clk) disable iff (!rst_n) (frozen && !prep) |=> $stable(
+    @(posedge clk) disable iff (!rst_n || !checks_armed) (frozen && !prep) |=> $stable(
         state
     );
   endproperty
@@ -120,7 +132,7 @@ module lb_prpg
   assert property (p_frozen_state);
 
   property p_weighted_on_step;
-    @(posedge clk) disable iff (!rst_n) !step |=> $stable(
+    @(posedge clk) disable iff (!rst_n || !checks_armed) !step |=> $stable(
         weighted
     );
   endproperty

@@ -1,0 +1,83 @@
+// Configuration of the field build on the testbench CUT
+package lb_tb_cfg_pkg;
+  import lb_pkg::*;
+
+  `include "post_golden.svh"
+
+  localparam logic [STIM_MAX_W-1:0] STIM_SAFE = 32'h0000_0000;
+
+  // The other tests start from an idle block, so only post_default is built with POST
+`ifdef LB_TB_NO_POST
+  localparam bit POST_ENABLE = 1'b0;
+`else
+  localparam bit POST_ENABLE = 1'b1;
+`endif
+
+  function automatic logic [NUM_CHAINS-1:0][LEN_W-1:0] cut_chain_lengths();
+    logic [NUM_CHAINS-1:0][LEN_W-1:0] lengths;
+    for (int c = 0; c < NUM_CHAINS; c++) lengths[c] = LEN_W'(lb_tb_cut_pkg::chain_length(c));
+    return lengths;
+  endfunction
+
+  function automatic logic [NUM_CHAINS-1:0] cut_x_sources();
+    return lb_tb_cut_pkg::X_SOURCE_CHAINS;
+  endfunction
+
+  // Weight sets: 0 uniform, 1 a spread of every code, 2 biased to 1/4 and 3/4 (skipped
+  // by the schedule), 3 biased to the extremes with the reserved codes mixed in
+  function automatic logic [NUM_WSETS-1:0][WCODE_W-1:0][NUM_CHAINS-1:0] post_weight_planes();
+    logic [NUM_WSETS-1:0][WCODE_W-1:0][NUM_CHAINS-1:0] planes;
+    logic [WCODE_W-1:0] code;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      for (int s = 0; s < NUM_WSETS; s++) begin
+        case (s)
+          0: code = WEIGHT_1_2;
+          1: code = WCODE_W'(c % 5);
+          2: code = c[0] ? WEIGHT_3_4 : WEIGHT_1_4;
+          default: code = WCODE_W'((3 * c + 1) % 8);
+        endcase
+        for (int b = 0; b < WCODE_W; b++) planes[s][b][c] = code[b];
+      end
+    end
+    return planes;
+  endfunction
+
+  // POST: the default program of the specification with holding on, the X sources
+  // masked in every interval and a schedule that switches sets on reseed patterns
+  // (200 + 312 = 512 and 512 + 512 = 1024)
+  function automatic lb_prog_t post_program();
+    lb_prog_t prog;
+    prog = LB_PROG_DEFAULT;
+    prog.shift_len = 9'd256;
+    prog.shift_div = 5'd4;
+    prog.window = 8'd24;
+    prog.core_pulses = 2'd1;
+    prog.half_pulses = 2'd1;
+    prog.patterns = 16'd512;
+    prog.intervals = 4'd8;
+    prog.hold_density = 4'd12;
+    prog.hold_enable = '1;
+    prog.run_length[0] = 16'd200;
+    prog.run_length[1] = 16'd312;
+    prog.run_length[2] = 16'd0;
+    prog.run_length[3] = 16'd512;
+    prog.rereset = 8'd16;
+    prog.iso_hold = 8'd16;
+    for (int k = 0; k < NUM_INTERVALS; k++) prog.x_mask[k] = cut_x_sources();
+    prog.weight_plane = post_weight_planes();
+    prog.golden = POST_GOLDEN;
+    return prog;
+  endfunction
+
+  localparam lb_cfg_t CFG = '{
+      mfg: 1'b0,
+      post_enable: POST_ENABLE,
+      chain_length: cut_chain_lengths(),
+      x_source_chains: cut_x_sources(),
+      stim_width: 8'(lb_tb_cut_pkg::STIM_W),
+      stim_safe: STIM_SAFE,
+      idcode: 32'h1B15_7A01,
+      post: post_program()
+  };
+
+endpackage

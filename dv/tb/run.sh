@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+# Build the field testbench (once per variant) and run one test: run.sh TEST [plusargs]
+set -euo pipefail
+
+test=${1:?usage: run.sh TEST [plusargs]}
+shift
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+
+# POST runs at reset release only in the post_default build
+case "$test" in
+  post_default) variant=post; defines=() ;;
+  *) variant=field; defines=(+define+LB_TB_NO_POST) ;;
+esac
+build=$root/build/tb/$variant
+mkdir -p "$build"
+
+# Verilator skips the build when no input has changed
+(
+  flock 9
+  verilator --binary --timing --assert -j 2 --build-jobs 2 --no-sched-zero-delay \
+    -Wno-fatal -Wno-lint -Wno-style \
+    --timescale 1ns/10ps --top-module lb_tb_top \
+    -Mdir "$build" -o lb_tb \
+    +incdir+dv/tests +incdir+dv/tests/cases "${defines[@]}" \
+    -y rtl -f rtl/lb_field.f -f dv/cut/lb_tb_cut.f -f dv/tb/lb_tb.f \
+    rtl/lb_lint.vlt > "$build/build.log" 2>&1 || { tail -40 "$build/build.log"; echo FAIL; exit 1; }
+) 9> "$build.lock"
+
+# The wall-clock time goes before a repeat of the result, so the last line is still PASS or
+# FAIL, also when one of the design's own assertions stopped the simulation
+log=$build/$test.log
+start=$(date +%s.%N)
+set +e
+"$build/lb_tb" +TEST="$test" "$@" 2>&1 | tee "$log"
+status=${PIPESTATUS[0]}
+set -e
+end=$(date +%s.%N)
+echo "wall-clock $(echo "$end - $start" | bc) s"
+if [[ $status -eq 0 && "$(tail -n 1 "$log")" == "PASS" ]]; then
+  echo "PASS"
+  exit 0
+fi
+echo "FAIL"
+exit 1
