@@ -25,7 +25,7 @@ WRAPPERS = {"lb_sync", "lb_rst_sync", "lb_iso_cell", "lb_clk_gate"}
 TOPS = {"lb_core", "lb_field", "lb_mfg"}
 
 # Units tested by a testbench of another name
-UNIT_TESTS = {"prpg": "stim", "hold": "stim"}
+UNIT_TESTS = {"prpg": "stim", "hold": "stim", "jtag": "tap", "compact": "decomp"}
 
 # Kind of a line that neither its condition nor its names decide
 CONTROL_UNITS = {"occ", "seq", "pwr"}
