@@ -219,7 +219,9 @@ module lb_tb_cut_detect
     recorder_d = recorder_q;
     entries = recorder_q.entry;
     if (feature_ready && !recorder_q.freeze) begin
-      entries[recorder_q.write_ptr] = detect_q.feature;
+      // A scan load can leave the pointer past the last entry. Guard the write
+      // because Verilator does not ignore an out-of-range packed index.
+      if (recorder_q.write_ptr <= LAST_RECORD) entries[recorder_q.write_ptr] = detect_q.feature;
       recorder_d.write_ptr = (recorder_q.write_ptr == LAST_RECORD) ?
           '0 : recorder_q.write_ptr + 1'b1;
       if (recorder_q.post_count == 3'd1) recorder_d.freeze = 1'b1;
