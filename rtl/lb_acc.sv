@@ -1,8 +1,10 @@
-// APB4 register file. Every access completes in its access phase, so address
-// decode, read data and error are combinational from the request and the
-// registers. A write merges its strobed bytes into the current register word and
-// takes effect at the end of the access phase. While a run is busy only CTRL
-// can be written, and a START write is taken only when lb_seq says it can win.
+// Register file with an APB4 slave and, in the manufacturing build, a second
+// port for JTAG. Every APB access completes in its access phase, so decode,
+// read data and error are combinational from the request and the registers. A
+// JTAG access is served in a cycle with no APB access phase, chosen one cycle
+// ahead from the APB setup phase, and then goes through the same decode and
+// rules. While a run is busy only CTRL can be written, and a START write is
+// taken only when lb_seq says it can win.
 module lb_acc
   import lb_pkg::*;
 #(
@@ -27,7 +29,23 @@ module lb_acc
     input  logic apb_start_ok,
     output logic clear_done,
     output logic clear_missed,
-    output logic irq_enable
+    output logic irq_enable,
+
+    // JTAG access port (manufacturing build)
+    input  logic                  jtag_valid,
+    input  logic                  jtag_write,
+    input  logic [APB_ADDR_W-1:2] jtag_addr,
+    input  logic [APB_DATA_W-1:0] jtag_wdata,
+    output logic                  jtag_done,
+    output logic                  jtag_error,
+    output logic [APB_DATA_W-1:0] jtag_rdata,
+    output logic                  jtag_start,
+    input  logic                  jtag_start_ok,
+
+    // Interval signatures (manufacturing build)
+    input logic                  sig_valid,
+    input logic [INTERVAL_W-1:0] sig_interval,
+    input logic [    MISR_W-1:0] sig_value
 );
 
   localparam int unsigned STRB_W = APB_DATA_W / 8;
@@ -48,6 +66,8 @@ module lb_acc
   localparam logic [APB_ADDR_W-1:0] ADDR_RETRY_DELAY = 12'h034;
   localparam logic [APB_ADDR_W-1:0] ADDR_TIMER_PRESCALE = 12'h038;
   localparam logic [APB_ADDR_W-1:0] ADDR_TIMER_PERIOD = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MODE = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COMP_MASK = 12'h044;
 
   // Table regions, selected by the address bits above the table index
   localparam logic [5:0] REGION_SEED = 6'b000100;  // 0x100, 8 bytes per interval
@@ -55,6 +75,7 @@ module lb_acc
   localparam logic [6:0] REGION_XMASK = 7'b0001011;  // 0x160, 4 bytes per interval
   localparam logic [5:0] REGION_WPLANE = 6'b000110;  // 0x180, 16 bytes per set
   localparam logic [5:0] REGION_GOLDEN = 6'b001000;  // 0x200, 8 bytes per interval
+  localparam logic [5:0] REGION_SIG = 6'b001100;  // 0x300, 8 bytes per interval
 
   // ID register
   localparam logic [15:0] ID_MAGIC = 16'h4C42;
@@ -69,57 +90,107 @@ module lb_acc
   localparam int unsigned STATUS_DONE = 1;
   localparam int unsigned STATUS_MISSED_TICK = 7;
 
+  // MODE bits
+  localparam int unsigned MODE_COMPRESSED = 0;
+
   // Request fields
-  logic                      psel;
-  logic                      penable;
-  logic                      pwrite;
-  logic     [APB_ADDR_W-1:0] paddr;
-  logic     [APB_DATA_W-1:0] pwdata;
-  logic     [    STRB_W-1:0] pstrb;
-  logic                      transfer;
+  logic                                     psel;
+  logic                                     penable;
+  logic                                     pwrite;
+  logic     [   APB_ADDR_W-1:0]             paddr;
+  logic     [   APB_DATA_W-1:0]             pwdata;
+  logic     [       STRB_W-1:0]             pstrb;
+  logic                                     transfer;
+
+  // Selected access, APB or JTAG
+  logic                                     jtag_slot;
+  logic                                     access;
+  logic                                     write;
+  logic     [   APB_ADDR_W-1:0]             addr;
+  logic     [   APB_DATA_W-1:0]             wdata;
+  logic     [       STRB_W-1:0]             strb;
+  logic                                     start_ok;
 
   // Decode
-  logic     [INTERVAL_W-1:0] interval_index;
-  logic     [    WSET_W-1:0] wset_index;
-  logic     [           1:0] plane_index;
-  logic                      upper_word;
-  logic                      mapped;
-  logic     [APB_DATA_W-1:0] read_word;
+  logic     [   INTERVAL_W-1:0]             interval_index;
+  logic     [       WSET_W-1:0]             wset_index;
+  logic     [              1:0]             plane_index;
+  logic                                     upper_word;
+  logic                                     mapped;
+  logic     [   APB_DATA_W-1:0]             read_word;
 
   // Write path
-  logic     [APB_DATA_W-1:0] strobe_mask;
-  logic     [APB_DATA_W-1:0] write_word;
-  logic                      start_request;
-  logic                      write_locked;
-  logic                      start_refused;
-  logic                      access_error;
-  logic                      write_accept;
+  logic     [   APB_DATA_W-1:0]             strobe_mask;
+  logic     [   APB_DATA_W-1:0]             write_word;
+  logic                                     start_request;
+  logic                                     write_locked;
+  logic                                     start_refused;
+  logic                                     access_error;
+  logic                                     write_accept;
 
   // Registers
-  lb_prog_t                  prog_q;
-  logic                      irq_enable_q;
+  lb_prog_t                                 prog_q;
+  logic                                     irq_enable_q;
+  logic     [NUM_INTERVALS-1:0][MISR_W-1:0] signature;
 
-  assign psel           = apb_req.psel;
-  assign penable        = apb_req.penable;
-  assign pwrite         = apb_req.pwrite;
-  assign paddr          = apb_req.paddr;
-  assign pwdata         = apb_req.pwdata;
-  assign pstrb          = apb_req.pstrb;
+  assign psel     = apb_req.psel;
+  assign penable  = apb_req.penable;
+  assign pwrite   = apb_req.pwrite;
+  assign paddr    = apb_req.paddr;
+  assign pwdata   = apb_req.pwdata;
+  assign pstrb    = apb_req.pstrb;
 
   // The slave holds pready low in reset, so no transfer completes then.
-  assign transfer       = psel && penable && rst_n;
+  assign transfer = psel && penable && rst_n;
 
-  assign interval_index = paddr[5:3];
-  assign wset_index     = paddr[5:4];
-  assign plane_index    = paddr[3:2];
-  assign upper_word     = paddr[2];
+  // JTAG slot. An APB access phase always follows a setup phase, so a cycle
+  // after one without setup is free, and the JTAG port gets it. The START
+  // request is a flop for the same cycle, as lb_seq needs.
+  if (CFG.mfg) begin : g_jtag_slot
+    logic apb_setup;
+    logic jtag_slot_q;
+    logic jtag_start_q;
+    logic slot_next;
+
+    assign apb_setup = psel && !penable;
+    assign slot_next = jtag_valid && !jtag_slot_q && !apb_setup;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        jtag_slot_q  <= 1'b0;
+        jtag_start_q <= 1'b0;
+      end else begin
+        jtag_slot_q <= slot_next;
+        jtag_start_q <= slot_next && jtag_write && ({jtag_addr, 2'b00} == ADDR_CTRL)
+            && jtag_wdata[CTRL_START];
+      end
+    end
+
+    assign jtag_slot  = jtag_slot_q;
+    assign jtag_start = jtag_start_q;
+  end else begin : g_no_jtag_slot
+    assign jtag_slot  = 1'b0;
+    assign jtag_start = 1'b0;
+  end
+
+  assign access         = transfer || jtag_slot;
+  assign write          = jtag_slot ? jtag_write : pwrite;
+  assign addr           = jtag_slot ? {jtag_addr, 2'b00} : paddr;
+  assign wdata          = jtag_slot ? jtag_wdata : pwdata;
+  assign strb           = jtag_slot ? '1 : pstrb;
+  assign start_ok       = jtag_slot ? jtag_start_ok : apb_start_ok;
+
+  assign interval_index = addr[5:3];
+  assign wset_index     = addr[5:4];
+  assign plane_index    = addr[3:2];
+  assign upper_word     = addr[2];
 
   // Read view of the addressed register
   always_comb begin
     mapped    = 1'b0;
     read_word = '0;
-    if (paddr[1:0] == 2'b00) begin
-      unique case (paddr)
+    if (addr[1:0] == 2'b00) begin
+      unique case (addr)
         ADDR_CTRL: begin
           mapped                    = 1'b1;
           read_word[CTRL_PERIOD_EN] = prog_q.period_enable;
@@ -204,54 +275,64 @@ module lb_acc
           mapped    = 1'b1;
           read_word = prog_q.timer_period;
         end
+        ADDR_MODE: begin
+          if (CFG.mfg) begin
+            mapped                     = 1'b1;
+            read_word[MODE_COMPRESSED] = prog_q.compressed;
+          end
+        end
+        ADDR_COMP_MASK: begin
+          if (CFG.mfg) begin
+            mapped    = 1'b1;
+            read_word = prog_q.compactor_mask;
+          end
+        end
         default: begin
-          if (paddr[11:6] == REGION_SEED) begin
+          if (addr[11:6] == REGION_SEED) begin
             mapped = 1'b1;
             read_word = upper_word ? prog_q.seed[interval_index][63:32]
                                    : prog_q.seed[interval_index][31:0];
-          end else if (paddr[11:5] == REGION_HOLD_SEED) begin
+          end else if (addr[11:5] == REGION_HOLD_SEED) begin
             mapped          = 1'b1;
-            read_word[15:0] = prog_q.hold_seed[paddr[4:2]];
-          end else if (paddr[11:5] == REGION_XMASK) begin
+            read_word[15:0] = prog_q.hold_seed[addr[4:2]];
+          end else if (addr[11:5] == REGION_XMASK) begin
             mapped    = 1'b1;
-            read_word = prog_q.x_mask[paddr[4:2]];
-          end else if (paddr[11:6] == REGION_WPLANE && plane_index != 2'd3) begin
+            read_word = prog_q.x_mask[addr[4:2]];
+          end else if (addr[11:6] == REGION_WPLANE && plane_index != 2'd3) begin
             mapped    = 1'b1;
             read_word = prog_q.weight_plane[wset_index][plane_index];
-          end else if (paddr[11:6] == REGION_GOLDEN) begin
+          end else if (addr[11:6] == REGION_GOLDEN) begin
             mapped = 1'b1;
             read_word = upper_word ? prog_q.golden[interval_index][63:32]
                                    : prog_q.golden[interval_index][31:0];
+          end else if (CFG.mfg && addr[11:6] == REGION_SIG) begin
+            mapped = 1'b1;
+            read_word = upper_word ? signature[interval_index][63:32]
+                                   : signature[interval_index][31:0];
           end
         end
       endcase
     end
   end
 
-  // Manufacturing registers are decoded here in the manufacturing build.
-  if (CFG.mfg) begin : g_mfg_check
-    $error("lb_acc has no manufacturing registers");
-  end
-
   // Byte strobes
   for (genvar byte_index = 0; byte_index < STRB_W; byte_index++) begin : g_strobe
-    assign strobe_mask[8*byte_index+:8] = {8{pstrb[byte_index]}};
+    assign strobe_mask[8*byte_index+:8] = {8{strb[byte_index]}};
   end
 
-  assign write_word = (read_word & ~strobe_mask) | (pwdata & strobe_mask);
+  assign write_word = (read_word & ~strobe_mask) | (wdata & strobe_mask);
 
   // Access errors
-  assign start_request = paddr == ADDR_CTRL && pwrite && pstrb[0] && pwdata[CTRL_START];
-  assign write_locked = pwrite && busy && paddr != ADDR_CTRL;
-  assign start_refused = start_request && !apb_start_ok;
+  assign start_request = addr == ADDR_CTRL && write && strb[0] && wdata[CTRL_START];
+  assign write_locked = write && busy && addr != ADDR_CTRL;
+  assign start_refused = start_request && !start_ok;
   assign access_error = !mapped || write_locked || start_refused;
-  assign write_accept = transfer && pwrite && !access_error;
+  assign write_accept = access && write && !access_error;
 
   // Run control strobes
-  assign apb_start = write_accept && start_request;
-  assign clear_done = write_accept && paddr == ADDR_STATUS && pstrb[0] && pwdata[STATUS_DONE];
-  assign clear_missed = write_accept && paddr == ADDR_STATUS && pstrb[0]
-      && pwdata[STATUS_MISSED_TICK];
+  assign apb_start = write_accept && start_request && !jtag_slot;
+  assign clear_done = write_accept && addr == ADDR_STATUS && strb[0] && wdata[STATUS_DONE];
+  assign clear_missed = write_accept && addr == ADDR_STATUS && strb[0] && wdata[STATUS_MISSED_TICK];
 
   // Program registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -260,11 +341,13 @@ module lb_acc
       irq_enable_q <= 1'b0;
     end else begin
       // The field build has no MODE register, so these keep their POST values.
-      prog_q.compressed     <= CFG.post.compressed;
-      prog_q.compactor_mask <= CFG.post.compactor_mask;
+      if (!CFG.mfg) begin
+        prog_q.compressed     <= CFG.post.compressed;
+        prog_q.compactor_mask <= CFG.post.compactor_mask;
+      end
 
       if (write_accept) begin
-        unique case (paddr)
+        unique case (addr)
           ADDR_CTRL: begin
             prog_q.period_enable <= write_word[CTRL_PERIOD_EN];
             irq_enable_q         <= write_word[CTRL_IRQ_EN];
@@ -317,20 +400,26 @@ module lb_acc
           ADDR_TIMER_PERIOD: begin
             prog_q.timer_period <= write_word;
           end
+          ADDR_MODE: begin
+            prog_q.compressed <= write_word[MODE_COMPRESSED];
+          end
+          ADDR_COMP_MASK: begin
+            prog_q.compactor_mask <= write_word;
+          end
           default: begin
-            if (paddr[11:6] == REGION_SEED) begin
+            if (addr[11:6] == REGION_SEED) begin
               if (upper_word) begin
                 prog_q.seed[interval_index][63:32] <= write_word;
               end else begin
                 prog_q.seed[interval_index][31:0] <= write_word;
               end
-            end else if (paddr[11:5] == REGION_HOLD_SEED) begin
-              prog_q.hold_seed[paddr[4:2]] <= write_word[15:0];
-            end else if (paddr[11:5] == REGION_XMASK) begin
-              prog_q.x_mask[paddr[4:2]] <= write_word;
-            end else if (paddr[11:6] == REGION_WPLANE) begin
+            end else if (addr[11:5] == REGION_HOLD_SEED) begin
+              prog_q.hold_seed[addr[4:2]] <= write_word[15:0];
+            end else if (addr[11:5] == REGION_XMASK) begin
+              prog_q.x_mask[addr[4:2]] <= write_word;
+            end else if (addr[11:6] == REGION_WPLANE) begin
               prog_q.weight_plane[wset_index][plane_index] <= write_word;
-            end else if (paddr[11:6] == REGION_GOLDEN) begin
+            end else if (addr[11:6] == REGION_GOLDEN) begin
               if (upper_word) begin
                 prog_q.golden[interval_index][63:32] <= write_word;
               end else begin
@@ -345,6 +434,36 @@ module lb_acc
 
   assign prog       = prog_q;
   assign irq_enable = irq_enable_q;
+
+  // Interval signatures, cleared when BUSY rises
+  if (CFG.mfg) begin : g_signatures
+    logic                                 busy_q;
+    logic [NUM_INTERVALS-1:0][MISR_W-1:0] signature_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        busy_q      <= 1'b0;
+        signature_q <= '0;
+      end else begin
+        busy_q <= busy;
+        if (busy && !busy_q) begin
+          signature_q <= '0;
+        end
+        if (sig_valid) begin
+          signature_q[sig_interval] <= sig_value;
+        end
+      end
+    end
+
+    assign signature = signature_q;
+  end else begin : g_no_signatures
+    assign signature = '0;
+  end
+
+  // JTAG response, read in the slot cycle
+  assign jtag_done  = jtag_slot;
+  assign jtag_error = access_error;
+  assign jtag_rdata = read_word;
 
   // Response
   always_comb begin
@@ -398,6 +517,24 @@ module lb_acc
   endproperty
   a_locked_while_busy :
   assert property (p_locked_while_busy);
+
+  property p_slot_without_apb;
+    @(posedge clk) disable iff (!rst_n) jtag_slot |-> !transfer && jtag_valid;
+  endproperty
+  a_slot_without_apb :
+  assert property (p_slot_without_apb);
+
+  property p_jtag_start_in_slot;
+    @(posedge clk) disable iff (!rst_n) jtag_start |-> jtag_slot && start_request;
+  endproperty
+  a_jtag_start_in_slot :
+  assert property (p_jtag_start_in_slot);
+
+  property p_jtag_start_sets_busy;
+    @(posedge clk) disable iff (!rst_n) jtag_start && jtag_start_ok |=> busy;
+  endproperty
+  a_jtag_start_sets_busy :
+  assert property (p_jtag_start_sets_busy);
 `endif
 
 endmodule

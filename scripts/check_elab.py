@@ -30,18 +30,20 @@ def sections(lines):
 
 
 def main():
-    if len(sys.argv) != 2:
-        print("usage: check_elab.py LOG")
+    if len(sys.argv) != 4 or not sys.argv[3].isdigit():
+        print("usage: check_elab.py LOG TOP GATE_LATCHES")
         return 2
     path = Path(sys.argv[1])
+    top = sys.argv[2]
+    gate_latch_count = int(sys.argv[3])
     if not path.is_file():
         print(f"FAIL {path} is missing")
         return 1
     lines = path.read_text(encoding="utf-8", errors="replace").splitlines()
     errors = []
 
-    if not any(re.match(r"^Top module:\s+\\lb_field$", line) for line in lines):
-        errors.append("no top module lb_field in the hierarchy")
+    if not any(re.match(r"^Top module:\s+\\" + re.escape(top) + "$", line) for line in lines):
+        errors.append(f"no top module {top} in the hierarchy")
     errors += [line for line in lines if line.startswith("ERROR")]
 
     found, problem = sections(lines)
@@ -57,6 +59,8 @@ def main():
     for latch in latches:
         if latch not in gate_latches:
             errors.append(f"latch {latch} outside lb_clk_gate (its source is printed after the section)")
+    if len(latches) != gate_latch_count:
+        errors.append(f"{len(latches)} latches, expected {gate_latch_count} clock-gate latch(es)")
 
     check = found.get("check", [])
     counts = [PROBLEMS.match(line.strip()) for line in check]
@@ -80,7 +84,7 @@ def main():
         print(f"FAIL {error}")
     if errors:
         return 1
-    print(f"ok   lb_field elaborates with {len(latches)} clock-gate latch(es), "
+    print(f"ok   {top} elaborates with {len(latches)} clock-gate latch(es), "
           "no loop, no undriven or multiply driven net")
     return 0
 

@@ -1,6 +1,5 @@
-# Elaboration check of the field build, run from the repository root
-read_slang -D SYNTHESIS --top lb_field -f rtl/lb_field.f
-hierarchy -check -top lb_field
+# Elaboration checks of a build that the caller has read with read_slang and
+# checked with hierarchy, run from the repository root
 proc
 flatten
 

@@ -1,5 +1,6 @@
 // lb_acc unit bench for one configuration: an APB driver, a register model
-// written from the register table, and a stand-in for the lb_seq handshake
+// written from the register table, a stand-in for the lb_seq handshake and,
+// in the manufacturing build, a source of interval signatures
 `timescale 1ns / 1ps
 
 module lb_acc_bench
@@ -31,6 +32,17 @@ module lb_acc_bench
   logic              clear_done;
   logic              clear_missed;
   logic              irq_enable;
+  logic              jtag_done;
+  logic              jtag_error;
+  logic       [31:0] jtag_rdata;
+  logic              jtag_start;
+  logic              sig_valid;
+  logic       [ 2:0] sig_interval;
+  logic       [63:0] sig_value;
+
+  // Signature store model
+  logic       [63:0] model_sig    [8];
+  logic              busy_before;
 
   // Register model, one word per RW address
   logic       [31:0] model_word   [int];
@@ -51,8 +63,20 @@ module lb_acc_bench
       .apb_start   (apb_start),
       .apb_start_ok(apb_start_ok),
       .clear_done  (clear_done),
-      .clear_missed(clear_missed),
-      .irq_enable  (irq_enable)
+      .clear_missed (clear_missed),
+      .irq_enable   (irq_enable),
+      .jtag_valid   (1'b0),
+      .jtag_write   (1'b0),
+      .jtag_addr    ('0),
+      .jtag_wdata   ('0),
+      .jtag_done    (jtag_done),
+      .jtag_error   (jtag_error),
+      .jtag_rdata   (jtag_rdata),
+      .jtag_start   (jtag_start),
+      .jtag_start_ok(1'b0),
+      .sig_valid    (sig_valid),
+      .sig_interval (sig_interval),
+      .sig_value    (sig_value)
   );
 
   initial clk = 1'b0;
@@ -110,6 +134,8 @@ module lb_acc_bench
       'h034: w[23:0] = p.retry_delay;
       'h038: w[15:0] = p.timer_prescale;
       'h03C: w = p.timer_period;
+      'h040: w[0] = p.compressed;
+      'h044: w = p.compactor_mask;
       default: begin
         if (addr >= 'h100 && addr < 'h140) begin
           k = (addr - 'h100) / 8;
@@ -155,12 +181,18 @@ module lb_acc_bench
     return model_word.exists(addr);
   endfunction
 
+  function automatic bit is_sig(int addr);
+    return CFG.mfg && addr >= 'h300 && addr < 'h340 && addr % 4 == 0;
+  endfunction
+
   function automatic bit is_mapped(int addr);
-    return is_rw(addr) || addr == 'h004 || addr == 'h008;
+    return is_rw(addr) || addr == 'h004 || addr == 'h008 || is_sig(addr);
   endfunction
 
   function automatic logic [31:0] expected_read(int addr);
     if (is_rw(addr)) return model_word[addr];
+    if (is_sig(addr))
+      return (addr % 8 == 4) ? model_sig[(addr-'h300)/8][63:32] : model_sig[(addr-'h300)/8][31:0];
     if (addr == 'h004) return status_word(status);
     if (addr == 'h008) return {16'h4C42, 8'h01, 7'b0, CFG.mfg};
     return '0;
@@ -173,6 +205,7 @@ module lb_acc_bench
   task automatic reset_model();
     foreach (rw_addresses[i])
       model_word[rw_addresses[i]] = spec_word(CFG.post, 1'b0, rw_addresses[i]);
+    foreach (model_sig[k]) model_sig[k] = '0;
   endtask
 
   // lb_seq as seen after its own reset
@@ -198,8 +231,10 @@ module lb_acc_bench
               model_word[rw_addresses[i]]
               ));
     end
-    check(prog.compressed === CFG.post.compressed, "prog.compressed moved");
-    check(prog.compactor_mask === CFG.post.compactor_mask, "prog.compactor_mask moved");
+    if (!CFG.mfg) begin
+      check(prog.compressed === CFG.post.compressed, "prog.compressed moved");
+      check(prog.compactor_mask === CFG.post.compactor_mask, "prog.compactor_mask moved");
+    end
   endtask
 
   task automatic idle();
@@ -312,11 +347,38 @@ module lb_acc_bench
     check_prog("in reset");
   endtask
 
-  // Strobes only in an access phase
+  // Strobes only in an access phase, and the JTAG port stays quiet
   always @(negedge clk) begin
     if (!(apb_req.psel && apb_req.penable))
       check(!apb_start && !clear_done && !clear_missed, "strobe outside an access phase");
     if (!rst_n) check(apb_rsp.pready === 1'b0, "pready high in reset");
+    check(!jtag_done && !jtag_start, "JTAG port active with no request");
+  end
+
+  // Interval signatures: written at each compare and cleared when BUSY rises
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (model_sig[k]) model_sig[k] <= '0;
+      busy_before <= 1'b0;
+    end else begin
+      busy_before <= busy;
+      if (CFG.mfg && busy && !busy_before) begin
+        foreach (model_sig[k]) model_sig[k] <= '0;
+      end
+      if (CFG.mfg && sig_valid) model_sig[sig_interval] <= sig_value;
+    end
+  end
+
+  initial begin
+    sig_valid    = 1'b0;
+    sig_interval = '0;
+    sig_value    = '0;
+    forever begin
+      @(negedge clk);
+      sig_valid    = rst_n && ($urandom_range(0, 15) == 0);
+      sig_interval = 3'($urandom);
+      sig_value    = {$urandom, $urandom};
+    end
   end
 
   function automatic logic [11:0] random_address();
@@ -328,6 +390,7 @@ module lb_acc_bench
       2: return {$urandom_range(0, 15), 2'b00} + 12'h000;
       3: return 12'h004;
       4: return 12'h000;
+      5: return CFG.mfg ? 12'h300 + 12'($urandom_range(0, 15) * 4) : 12'h004;
       default: return 12'(rw_addresses[$urandom_range(0, rw_addresses.size()-1)]);
     endcase
   endfunction
@@ -348,6 +411,10 @@ module lb_acc_bench
     for (int s = 0; s < 4; s++)
     for (int b = 0; b < 3; b++) rw_addresses.push_back('h180 + 16 * s + 4 * b);
     for (int addr = 'h200; addr < 'h240; addr += 4) rw_addresses.push_back(addr);
+    if (CFG.mfg) begin
+      rw_addresses.push_back('h040);
+      rw_addresses.push_back('h044);
+    end
     foreach (rw_addresses[i])
     impl_mask[rw_addresses[i]] = spec_word(all_ones, 1'b1, rw_addresses[i]);
     impl_mask['h000][0] = 1'b0;
@@ -385,7 +452,7 @@ module lb_acc_bench
     @(posedge clk);
     #1;
     rst_n = 1'b1;
-    for (int addr = 0; addr < 'h240; addr += 4) read_check(12'(addr));
+    for (int addr = 0; addr < 'h340; addr += 4) read_check(12'(addr));
 
     // Setup phase in reset, access phase in the first cycle after release
     reset_pulse(2);

@@ -1,5 +1,6 @@
-// lb_acc unit testbench: the default configuration and one whose POST program
-// differs in every field, so that reset values cannot match by accident
+// lb_acc unit testbench: the default configuration, one whose POST program
+// differs in every field, so that reset values cannot match by accident, and
+// that program again in the manufacturing build
 `timescale 1ns / 1ps
 
 module lb_acc_tb
@@ -47,14 +48,26 @@ module lb_acc_tb
     return cfg;
   endfunction
 
+  function automatic lb_cfg_t mfg_cfg();
+    lb_cfg_t cfg;
+    cfg                 = custom_cfg();
+    cfg.mfg             = 1'b1;
+    cfg.post.compressed = 1'b1;
+    return cfg;
+  endfunction
+
   localparam lb_cfg_t CUSTOM_CFG = custom_cfg();
+  localparam lb_cfg_t MFG_CFG = mfg_cfg();
 
   logic done_default;
   logic done_custom;
+  logic done_mfg;
   int   errors_default;
   int   errors_custom;
+  int   errors_mfg;
   int   checks_default;
   int   checks_custom;
+  int   checks_mfg;
 
   lb_acc_bench #(
       .CFG (LB_CFG_DEFAULT),
@@ -74,12 +87,22 @@ module lb_acc_tb
       .checks(checks_custom)
   );
 
+  lb_acc_bench #(
+      .CFG (MFG_CFG),
+      .NAME("mfg")
+  ) u_mfg (
+      .done  (done_mfg),
+      .errors(errors_mfg),
+      .checks(checks_mfg)
+  );
+
   initial begin
     #1;
-    wait (done_default && done_custom);
-    $display("lb_acc_tb: %0d checks, %0d errors", checks_default + checks_custom,
-             errors_default + errors_custom);
-    if (errors_default + errors_custom == 0 && checks_default > 0 && checks_custom > 0) begin
+    wait (done_default && done_custom && done_mfg);
+    $display("lb_acc_tb: %0d checks, %0d errors", checks_default + checks_custom + checks_mfg,
+             errors_default + errors_custom + errors_mfg);
+    if (errors_default + errors_custom + errors_mfg == 0 && checks_default > 0 && checks_custom > 0
+        && checks_mfg > 0) begin
       $display("RESULT: ok");
       $finish;
     end else begin

@@ -1,0 +1,378 @@
+// JTAG access to the register file. The TAP runs on tck, and each REGACC
+// Update-DR sends one access to clk through a four-phase handshake: the
+// payload waits in tck flops while the request is high, clk takes a copy,
+// serves it through the second port of lb_acc and raises the acknowledge with
+// the result, and tck takes the result and drops the request. After a clk reset
+// the clk side answers a request that is still high with RESULT_ABANDONED
+// instead of serving it.
+module lb_jtag_bridge
+  import lb_pkg::*;
+#(
+    parameter lb_cfg_t CFG = LB_CFG_DEFAULT
+) (
+    input  logic tck,
+    input  logic trst_n,
+    input  logic tms,
+    input  logic tdi,
+    output logic tdo,
+    output logic tdo_en,
+
+    input logic clk,
+    input logic rst_n,
+
+    // Only the run bits are shown on the STATUS data register
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lb_status_t status,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Second access port of lb_acc
+    output logic                  access_valid,
+    output logic                  access_write,
+    output logic [APB_ADDR_W-1:2] access_addr,
+    output logic [APB_DATA_W-1:0] access_wdata,
+    input  logic                  access_done,
+    input  logic                  access_error,
+    input  logic [APB_DATA_W-1:0] access_rdata
+);
+
+  localparam int unsigned WORD_ADDR_W = APB_ADDR_W - 2;
+  localparam logic [WORD_ADDR_W-1:0] CTRL_WORD_ADDR = '0;
+  localparam int unsigned CTRL_START = 0;
+
+  // REGACC data register
+  typedef enum logic [1:0] {
+    RESULT_DONE      = 2'd0,
+    RESULT_BUSY      = 2'd1,
+    RESULT_REFUSED   = 2'd2,
+    RESULT_ABANDONED = 2'd3
+  } result_e;
+
+  typedef struct packed {
+    result_e                result;
+    logic                   write;
+    logic [WORD_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0]  data;
+  } regacc_t;
+
+  localparam int unsigned REGACC_W = $bits(regacc_t);
+
+  // STATUS data register, bit 0 first
+  typedef struct packed {
+    logic abandoned;
+    logic start_refused;
+    logic post_pending;
+    logic lock;
+    logic fail;
+    logic pass;
+    logic done;
+    logic busy;
+  } jtag_status_t;
+
+  localparam int unsigned STATUS_W = $bits(jtag_status_t);
+  localparam int unsigned CLK_STATUS_W = STATUS_W - 1;
+
+  typedef enum logic [1:0] {
+    TCK_IDLE,
+    TCK_WAIT,
+    TCK_REQUEST
+  } tck_state_e;
+
+  typedef enum logic [2:0] {
+    CLK_RESET,
+    CLK_FLUSH,
+    CLK_RECOVER,
+    CLK_IDLE,
+    CLK_SERVE,
+    CLK_ACK
+  } clk_state_e;
+
+  // TAP
+  jtag_status_t                    tap_status;
+  regacc_t                         regacc_capture;
+  // The RESULT field shifted in is ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  regacc_t                         regacc_value;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            regacc_update;
+  logic                            tap_reset;
+
+  // tck side
+  tck_state_e                      tck_state_q;
+  logic                            request_q;
+  logic                            payload_valid_q;
+  logic                            payload_write_q;
+  logic         [ WORD_ADDR_W-1:0] payload_addr_q;
+  logic         [  APB_DATA_W-1:0] payload_data_q;
+  result_e                         result_q;
+  logic         [  APB_DATA_W-1:0] read_data_q;
+  logic                            abandoned_q;
+  logic                            acknowledge_seen;
+  logic         [CLK_STATUS_W-1:0] status_seen;
+  result_e                         result_view;
+
+  // clk side
+  clk_state_e                      clk_state_q;
+  logic                            request_seen;
+  logic                            acknowledge_q;
+  result_e                         response_result_q;
+  logic         [  APB_DATA_W-1:0] response_data_q;
+  logic                            access_write_q;
+  logic         [ WORD_ADDR_W-1:0] access_addr_q;
+  logic         [  APB_DATA_W-1:0] access_wdata_q;
+  logic                            start_access;
+  logic                            start_refused_q;
+  logic         [CLK_STATUS_W-1:0] status_q;
+
+  lb_tap #(
+      .IDCODE  (CFG.idcode),
+      .STATUS_W(STATUS_W),
+      .REGACC_W(REGACC_W)
+  ) u_tap (
+      .tck           (tck),
+      .trst_n        (trst_n),
+      .tms           (tms),
+      .tdi           (tdi),
+      .tdo           (tdo),
+      .tdo_en        (tdo_en),
+      .status        (tap_status),
+      .regacc_capture(regacc_capture),
+      .regacc_value  (regacc_value),
+      .regacc_update (regacc_update),
+      .tap_reset     (tap_reset)
+  );
+
+  // Handshake synchronizers. The acknowledge resets to 1, so that after a TAP
+  // reset tck starts no request before it has seen the real acknowledge low.
+  lb_sync #(
+      .RESET_VALUE(1'b0)
+  ) u_sync_request (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .data_in (request_q),
+      .data_out(request_seen)
+  );
+
+  lb_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_sync_acknowledge (
+      .clk     (tck),
+      .rst_n   (trst_n),
+      .data_in (acknowledge_q),
+      .data_out(acknowledge_seen)
+  );
+
+  // tck side of the handshake. A TAP reset drops the request at once. The
+  // payload has no reset, so that a TAP reset cannot change it while clk may
+  // still be taking its copy.
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tck_state_q     <= TCK_IDLE;
+      request_q       <= 1'b0;
+      payload_valid_q <= 1'b0;
+      result_q        <= RESULT_DONE;
+      read_data_q     <= '0;
+      abandoned_q     <= 1'b0;
+    end else if (tap_reset) begin
+      tck_state_q     <= TCK_IDLE;
+      request_q       <= 1'b0;
+      payload_valid_q <= 1'b0;
+      result_q        <= RESULT_DONE;
+      read_data_q     <= '0;
+      abandoned_q     <= 1'b0;
+    end else begin
+      unique case (tck_state_q)
+        TCK_IDLE: begin
+          if (regacc_update) begin
+            tck_state_q     <= TCK_WAIT;
+            payload_valid_q <= 1'b1;
+            read_data_q     <= '0;
+          end
+        end
+        // The acknowledge of the last access may still be high after a TAP
+        // reset or while clk is stopped, and must fall first.
+        TCK_WAIT: begin
+          if (!acknowledge_seen) begin
+            tck_state_q <= TCK_REQUEST;
+            request_q   <= 1'b1;
+          end
+        end
+        TCK_REQUEST: begin
+          if (acknowledge_seen) begin
+            tck_state_q <= TCK_IDLE;
+            request_q   <= 1'b0;
+            result_q    <= response_result_q;
+            read_data_q <= response_data_q;
+            if (response_result_q == RESULT_ABANDONED) begin
+              abandoned_q <= 1'b1;
+            end
+          end
+        end
+        default: begin
+          tck_state_q <= TCK_IDLE;
+          request_q   <= 1'b0;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge tck) begin
+    if ((tck_state_q == TCK_IDLE) && regacc_update && !tap_reset) begin
+      payload_write_q <= regacc_value.write;
+      payload_addr_q  <= regacc_value.addr;
+      payload_data_q  <= regacc_value.data;
+    end
+  end
+
+  // Capture view, zero after a TAP reset
+  assign result_view = (tck_state_q == TCK_IDLE) ? result_q : RESULT_BUSY;
+
+  always_comb begin
+    regacc_capture        = '0;
+    regacc_capture.result = result_view;
+    if (payload_valid_q) begin
+      regacc_capture.write = payload_write_q;
+      regacc_capture.addr  = payload_addr_q;
+      regacc_capture.data  = payload_write_q ? payload_data_q : read_data_q;
+    end
+  end
+
+  // clk side of the handshake
+  assign start_access = access_write_q && (access_addr_q == CTRL_WORD_ADDR)
+      && access_wdata_q[CTRL_START];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clk_state_q       <= CLK_RESET;
+      acknowledge_q     <= 1'b0;
+      response_result_q <= RESULT_ABANDONED;
+      response_data_q   <= '0;
+      start_refused_q   <= 1'b0;
+    end else begin
+      unique case (clk_state_q)
+        // The request synchronizer shows its reset value for two cycles, and
+        // a request that is high after them was sent before or during the reset.
+        CLK_RESET: clk_state_q <= CLK_FLUSH;
+        CLK_FLUSH: clk_state_q <= CLK_RECOVER;
+        CLK_RECOVER: begin
+          if (request_seen) begin
+            clk_state_q       <= CLK_ACK;
+            acknowledge_q     <= 1'b1;
+            response_result_q <= RESULT_ABANDONED;
+            response_data_q   <= '0;
+          end else begin
+            clk_state_q <= CLK_IDLE;
+          end
+        end
+        CLK_IDLE: begin
+          if (request_seen) begin
+            clk_state_q <= CLK_SERVE;
+          end
+        end
+        CLK_SERVE: begin
+          if (access_done) begin
+            clk_state_q       <= CLK_ACK;
+            acknowledge_q     <= 1'b1;
+            response_result_q <= access_error ? RESULT_REFUSED : RESULT_DONE;
+            response_data_q   <= access_write_q ? '0 : access_rdata;
+            if (start_access) begin
+              start_refused_q <= access_error;
+            end
+          end
+        end
+        CLK_ACK: begin
+          if (!request_seen) begin
+            clk_state_q   <= CLK_IDLE;
+            acknowledge_q <= 1'b0;
+          end
+        end
+        default: begin
+          clk_state_q   <= CLK_RESET;
+          acknowledge_q <= 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // Copy of the payload, taken while the request is seen high
+  always_ff @(posedge clk) begin
+    if ((clk_state_q == CLK_IDLE) && request_seen) begin
+      access_write_q <= payload_write_q;
+      access_addr_q  <= payload_addr_q;
+      access_wdata_q <= payload_data_q;
+    end
+  end
+
+  assign access_valid = (clk_state_q == CLK_SERVE);
+  assign access_write = access_write_q;
+  assign access_addr  = access_addr_q;
+  assign access_wdata = access_wdata_q;
+
+  // STATUS bits, synchronized one by one. BUSY is decoded from a state
+  // register, so every bit is registered in clk first to give its
+  // synchronizer a glitch-free source.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_q <= '0;
+    end else begin
+      status_q <= {
+        start_refused_q,
+        status.post_pending,
+        status.lock,
+        status.fail,
+        status.pass,
+        status.done,
+        status.busy
+      };
+    end
+  end
+
+  for (genvar bit_index = 0; bit_index < CLK_STATUS_W; bit_index++) begin : g_status_sync
+    lb_sync #(
+        .RESET_VALUE(1'b0)
+    ) u_sync_status (
+        .clk     (tck),
+        .rst_n   (trst_n),
+        .data_in (status_q[bit_index]),
+        .data_out(status_seen[bit_index])
+    );
+  end
+
+  assign tap_status = {abandoned_q, status_seen};
+
+`ifndef SYNTHESIS
+  property p_request_held;
+    @(posedge tck) disable iff (!trst_n || tap_reset) request_q && !acknowledge_seen |=> request_q;
+  endproperty
+  a_request_held :
+  assert property (p_request_held);
+
+  property p_payload_stable;
+    @(posedge tck) disable iff (!trst_n) request_q |=> $stable(
+        {payload_write_q, payload_addr_q, payload_data_q}
+    );
+  endproperty
+  a_payload_stable :
+  assert property (p_payload_stable);
+
+  property p_acknowledge_held;
+    @(posedge clk) disable iff (!rst_n) acknowledge_q && request_seen |=> acknowledge_q;
+  endproperty
+  a_acknowledge_held :
+  assert property (p_acknowledge_held);
+
+  property p_response_stable;
+    @(posedge clk) disable iff (!rst_n) acknowledge_q |=> !acknowledge_q || $stable(
+        {response_result_q, response_data_q}
+    );
+  endproperty
+  a_response_stable :
+  assert property (p_response_stable);
+
+  property p_serve_once;
+    @(posedge clk) disable iff (!rst_n) access_done |-> access_valid ##1 !access_valid;
+  endproperty
+  a_serve_once :
+  assert property (p_serve_once);
+`endif
+
+endmodule
