@@ -2,6 +2,8 @@
 // unload and folded into the MISR in the next cycle. The X mask and the chain
 // length mask are ANDed in ahead of the XOR tree, so an X on a masked chain never
 // reaches the MISR. The signature is valid after the last sample of an interval.
+// In compressed mode every load is sampled, the compactor mask takes the place
+// of the X mask, and the masked samples go to lb_compact instead of the MISR.
 module lb_cmp
   import lb_pkg::*;
 #(
@@ -20,10 +22,16 @@ module lb_cmp
     /* verilator lint_on UNUSEDSIGNAL */
     input logic    [NUM_CHAINS-1:0] unload_mask,
     input logic    [     LEN_W-1:0] shift_len,
+    input logic                     compressed,
+    input logic    [NUM_CHAINS-1:0] comp_mask,
 
     output logic                  sig_valid,
     output logic [INTERVAL_W-1:0] sig_interval,
-    output logic [    MISR_W-1:0] sig_value
+    output logic [    MISR_W-1:0] sig_value,
+
+    // Masked samples for the compactor
+    output logic                  sample_valid,
+    output logic [NUM_CHAINS-1:0] sample_kept
 );
 
   // Unload state
@@ -39,6 +47,7 @@ module lb_cmp
   logic [NUM_CHAINS-1:0] so_sample;
   logic [NUM_CHAINS-1:0] in_length;
   logic [NUM_CHAINS-1:0] keep;
+  logic                  sampled;
   logic                  absorb;
   logic                  absorb_final;
 
@@ -50,7 +59,7 @@ module lb_cmp
 
   assign last_sample = sample_index == shift_len - LEN_W'(1);
   assign sample_take = shift_load && unloading;
-  assign misr_clear  = prep && pat.unload_valid && pat.unload_first;
+  assign misr_clear  = prep && pat.unload_valid && pat.unload_first && !compressed;
 
   // Unload fields and sample count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -61,10 +70,10 @@ module lb_cmp
       x_mask          <= '0;
       sample_index    <= '0;
     end else if (prep) begin
-      unloading       <= pat.unload_valid;
+      unloading       <= pat.unload_valid || compressed;
       unload_last     <= pat.unload_last;
       unload_interval <= pat.unload_interval;
-      x_mask          <= unload_mask;
+      x_mask          <= compressed ? comp_mask : unload_mask;
       sample_index    <= '0;
     end else if (sample_take) begin
       sample_index <= sample_index + LEN_W'(1);
@@ -92,17 +101,22 @@ module lb_cmp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      absorb       <= 1'b0;
+      sampled      <= 1'b0;
       absorb_final <= 1'b0;
     end else begin
-      absorb       <= sample_take;
-      absorb_final <= sample_take && last_sample && unload_last;
+      sampled      <= sample_take;
+      absorb_final <= sample_take && last_sample && unload_last && !compressed;
     end
   end
 
+  assign absorb       = sampled && !compressed;
+  assign sample_valid = sampled;
+
   // Masked samples, chain c on bit 2c
+  assign sample_kept  = so_sample & keep;
+
   for (genvar chain = 0; chain < NUM_CHAINS; chain++) begin : g_fold
-    assign misr_input[2*chain]   = so_sample[chain] & keep[chain];
+    assign misr_input[2*chain]   = sample_kept[chain];
     assign misr_input[2*chain+1] = 1'b0;
   end
 
@@ -159,6 +173,12 @@ module lb_cmp
   endproperty
   a_sig_valid_pulse :
   assert property (p_sig_valid_pulse);
+
+  property p_no_signature_compressed;
+    @(posedge clk) disable iff (!rst_n) compressed |-> !sig_valid;
+  endproperty
+  a_no_signature_compressed :
+  assert property (p_no_signature_compressed);
 `endif
 
 endmodule

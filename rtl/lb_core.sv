@@ -48,9 +48,16 @@ module lb_core
   // Reset
   logic                        rst_sync_n;
 
-  // Manufacturing start
+  // Manufacturing start and JTAG register access
   logic                        jtag_start;
   logic                        jtag_start_ok;
+  logic                        jtag_valid;
+  logic                        jtag_write;
+  logic       [APB_ADDR_W-1:2] jtag_addr;
+  logic       [APB_DATA_W-1:0] jtag_wdata;
+  logic                        jtag_done;
+  logic                        jtag_error;
+  logic       [APB_DATA_W-1:0] jtag_rdata;
 
   // Register file
   lb_prog_t                    prog;
@@ -89,6 +96,7 @@ module lb_core
   logic                        occ_so_release;
   logic                        occ_so_engage;
   logic                        occ_unload_done;
+  logic                        occ_chan_strobe;
 
   // Datapath
   logic                        clk_data;
@@ -96,6 +104,12 @@ module lb_core
   logic                        sig_valid;
   logic       [INTERVAL_W-1:0] sig_interval;
   logic       [    MISR_W-1:0] sig_value;
+
+  // Compressed scan
+  logic                        compressed;
+  logic       [NUM_CHAINS-1:0] decompressed;
+  logic                        cmp_sample_valid;
+  logic       [NUM_CHAINS-1:0] cmp_sample_kept;
 
   lb_rst_sync u_rst_sync (
       .clk      (clk),
@@ -108,18 +122,30 @@ module lb_core
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) u_acc (
-      .clk         (clk),
-      .rst_n       (rst_sync_n),
-      .apb_req     (apb_req),
-      .apb_rsp     (apb_rsp),
-      .prog        (prog),
-      .status      (status),
-      .busy        (busy),
-      .apb_start   (apb_start),
-      .apb_start_ok(apb_start_ok),
-      .clear_done  (clear_done),
-      .clear_missed(clear_missed),
-      .irq_enable  (irq_enable)
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .apb_req      (apb_req),
+      .apb_rsp      (apb_rsp),
+      .prog         (prog),
+      .status       (status),
+      .busy         (busy),
+      .apb_start    (apb_start),
+      .apb_start_ok (apb_start_ok),
+      .clear_done   (clear_done),
+      .clear_missed (clear_missed),
+      .irq_enable   (irq_enable),
+      .jtag_valid   (jtag_valid),
+      .jtag_write   (jtag_write),
+      .jtag_addr    (jtag_addr),
+      .jtag_wdata   (jtag_wdata),
+      .jtag_done    (jtag_done),
+      .jtag_error   (jtag_error),
+      .jtag_rdata   (jtag_rdata),
+      .jtag_start   (jtag_start),
+      .jtag_start_ok(jtag_start_ok),
+      .sig_valid    (sig_valid),
+      .sig_interval (sig_interval),
+      .sig_value    (sig_value)
   );
 
   lb_seq #(
@@ -185,6 +211,9 @@ module lb_core
       .iso_active      (iso_active)
   );
 
+  // Compressed mode exists only in the manufacturing build
+  assign compressed = CFG.mfg && prog.compressed;
+
   lb_occ u_occ (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -198,6 +227,7 @@ module lb_core
       .se_trail        (prog.se_trail),
       .se_settle       (prog.se_settle),
       .so_release_lead (prog.so_release),
+      .compressed      (compressed),
       .run_start       (run_start),
       .kill            (kill),
       .final_load      (pat.final_load),
@@ -210,7 +240,8 @@ module lb_core
       .shift_load      (occ_shift_load),
       .so_release      (occ_so_release),
       .so_engage       (occ_so_engage),
-      .unload_done     (occ_unload_done)
+      .unload_done     (occ_unload_done),
+      .chan_strobe     (occ_chan_strobe)
   );
 
   // Pattern datapath clock
@@ -233,23 +264,25 @@ module lb_core
   );
 
   lb_hold u_hold (
-      .clk        (clk_data),
-      .rst_n      (rst_sync_n),
-      .run_start  (run_start),
-      .kill       (kill),
-      .prep       (occ_prep),
-      .pat        (pat),
-      .hold_seed  (pat_hold_seed),
-      .advance    (occ_advance),
-      .shift_load (occ_shift_load),
-      .so_release (occ_so_release),
-      .so_engage  (occ_so_engage),
-      .unload_done(occ_unload_done),
-      .density    (prog.hold_density),
-      .hold_enable(prog.hold_enable),
-      .weighted   (weighted),
-      .cut_si     (cut_req.si),
-      .cut_so_gate(cut_req.so_gate)
+      .clk         (clk_data),
+      .rst_n       (rst_sync_n),
+      .run_start   (run_start),
+      .kill        (kill),
+      .prep        (occ_prep),
+      .pat         (pat),
+      .hold_seed   (pat_hold_seed),
+      .advance     (occ_advance),
+      .shift_load  (occ_shift_load),
+      .so_release  (occ_so_release),
+      .so_engage   (occ_so_engage),
+      .unload_done (occ_unload_done),
+      .density     (prog.hold_density),
+      .hold_enable (prog.hold_enable),
+      .weighted    (weighted),
+      .compressed  (compressed),
+      .decompressed(decompressed),
+      .cut_si      (cut_req.si),
+      .cut_so_gate (cut_req.so_gate)
   );
 
   lb_cmp #(
@@ -263,20 +296,70 @@ module lb_core
       .pat         (pat),
       .unload_mask (pat_unload_mask),
       .shift_len   (prog.shift_len),
+      .compressed  (compressed),
+      .comp_mask   (prog.compactor_mask),
       .sig_valid   (sig_valid),
       .sig_interval(sig_interval),
-      .sig_value   (sig_value)
+      .sig_value   (sig_value),
+      .sample_valid(cmp_sample_valid),
+      .sample_kept (cmp_sample_kept)
   );
 
   // Manufacturing parts, removed from the field build
   if (CFG.mfg) begin : g_mfg
-    $error("lb_core: the manufacturing build is not available yet");
+    // TAP and register access bridge
+    lb_jtag_bridge #(
+        .CFG(CFG)
+    ) u_jtag (
+        .tck         (tck),
+        .trst_n      (trst_n),
+        .tms         (tms),
+        .tdi         (tdi),
+        .tdo         (tdo),
+        .tdo_en      (tdo_en),
+        .clk         (clk),
+        .rst_n       (rst_sync_n),
+        .status      (status),
+        .access_valid(jtag_valid),
+        .access_write(jtag_write),
+        .access_addr (jtag_addr),
+        .access_wdata(jtag_wdata),
+        .access_done (jtag_done),
+        .access_error(jtag_error),
+        .access_rdata(jtag_rdata)
+    );
+
+    // Decompressor and compactor
+    lb_decomp u_decomp (
+        .clk     (clk_data),
+        .rst_n   (rst_sync_n),
+        .prep    (occ_prep),
+        .strobe  (occ_chan_strobe),
+        .chan_in (chan_in),
+        .chain_in(decompressed)
+    );
+
+    lb_compact u_compact (
+        .clk         (clk_data),
+        .rst_n       (rst_sync_n),
+        .compressed  (compressed),
+        .prep        (occ_prep),
+        .sample_valid(cmp_sample_valid),
+        .sample_kept (cmp_sample_kept),
+        .chan_out    (chan_out)
+    );
+
+    assign chan_strobe = occ_chan_strobe;
   end else begin : g_field
-    assign jtag_start  = 1'b0;
-    assign tdo         = 1'b0;
-    assign tdo_en      = 1'b0;
-    assign chan_out    = '0;
-    assign chan_strobe = 1'b0;
+    assign jtag_valid   = 1'b0;
+    assign jtag_write   = 1'b0;
+    assign jtag_addr    = '0;
+    assign jtag_wdata   = '0;
+    assign tdo          = 1'b0;
+    assign tdo_en       = 1'b0;
+    assign chan_out     = '0;
+    assign chan_strobe  = 1'b0;
+    assign decompressed = '0;
   end
 
   // Stimulation clamps

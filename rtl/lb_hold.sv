@@ -2,7 +2,9 @@
 // A 16-bit Galois LFSR steps with the PRPG, and each enabled chain is held on a
 // shift when its four phase-shifter outputs read below the hold density. A held
 // chain repeats its previous scan-in bit, and the final unload shifts in zeros.
-// The chain-input register and the so_gate flop drive the CUT directly.
+// In compressed mode the chain inputs come from the decompressor on every
+// shift instead. The chain-input register and the so_gate flop drive the CUT
+// directly.
 module lb_hold
   import lb_pkg::*;
   import lb_const_pkg::HOLD_POLY;
@@ -26,6 +28,8 @@ module lb_hold
     input  logic    [ DENSITY_W-1:0] density,
     input  logic    [NUM_CHAINS-1:0] hold_enable,
     input  logic    [NUM_CHAINS-1:0] weighted,
+    input  logic                     compressed,
+    input  logic    [NUM_CHAINS-1:0] decompressed,
     output logic    [NUM_CHAINS-1:0] cut_si,
     output logic                     cut_so_gate
 );
@@ -42,6 +46,7 @@ module lb_hold
   chain_bits_t [NUM_CHAINS-1:0] shifter;
   logic        [NUM_CHAINS-1:0] hold_next;
   logic        [NUM_CHAINS-1:0] hold;
+  logic        [NUM_CHAINS-1:0] si_weighted;
   logic        [NUM_CHAINS-1:0] si_next;
 
   // Galois step
@@ -71,7 +76,7 @@ module lb_hold
   // Pattern setup and LFSR
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state  <= '0;
+      state <= '0;
     end else if (prep) begin
       if (pat.reseed) begin
         state <= hold_seed;
@@ -91,8 +96,9 @@ module lb_hold
   end
 
   // Chain inputs
-  assign clear   = kill || unload_done || run_start;
-  assign si_next = frozen ? '0 : (hold & cut_si) | (~hold & weighted);
+  assign clear = kill || unload_done || run_start;
+  assign si_weighted = frozen ? '0 : (hold & cut_si) | (~hold & weighted);
+  assign si_next = compressed ? decompressed : si_weighted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,6 +125,18 @@ module lb_hold
 
   // Invariants
 `ifndef SYNTHESIS
+  // The gated clock may stop across a reset, so checks that look back one
+  // edge wait for the first edge after it.
+  logic checks_armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_armed <= 1'b0;
+    end else begin
+      checks_armed <= 1'b1;
+    end
+  end
+
   property p_prep_alone;
     @(posedge clk) disable iff (!rst_n) prep |-> !advance;
   endproperty
@@ -152,7 +170,7 @@ module lb_hold
   assert property (p_state_live);
 
   property p_hold_enabled_only;
-    @(posedge clk) disable iff (!rst_n) step |=> ((hold & ~$past(
+    @(posedge clk) disable iff (!rst_n || !checks_armed) step |=> ((hold & ~$past(
         hold_enable
     )) == '0);
   endproperty
@@ -160,13 +178,14 @@ module lb_hold
   assert property (p_hold_enabled_only);
 
   property p_density_zero;
-    @(posedge clk) disable iff (!rst_n) (step && density == '0) |=> (hold == '0);
+    @(posedge clk) disable iff (!rst_n || !checks_armed) (step && density == '0) |=> (hold == '0);
   endproperty
   a_density_zero :
   assert property (p_density_zero);
 
   property p_held_chain_repeats;
-    @(posedge clk) disable iff (!rst_n) (shift_load && !clear && !frozen) |=> (((cut_si ^ $past(
+    @(posedge clk) disable iff (!rst_n || !checks_armed)
+      (shift_load && !clear && !frozen && !compressed) |=> (((cut_si ^ $past(
         cut_si
     )) & $past(
         hold
@@ -176,13 +195,21 @@ module lb_hold
   assert property (p_held_chain_repeats);
 
   property p_final_zero;
-    @(posedge clk) disable iff (!rst_n) (shift_load && frozen) |=> (cut_si == '0);
+    @(posedge clk) disable iff (!rst_n || !checks_armed) (shift_load && frozen && !compressed) |=> (cut_si == '0);
   endproperty
   a_final_zero :
   assert property (p_final_zero);
 
+  property p_decompressed;
+    @(posedge clk) disable iff (!rst_n || !checks_armed) (shift_load && !clear && compressed) |=> (cut_si == $past(
+        decompressed
+    ));
+  endproperty
+  a_decompressed :
+  assert property (p_decompressed);
+
   property p_si_steady;
-    @(posedge clk) disable iff (!rst_n) !(shift_load || clear) |=> $stable(
+    @(posedge clk) disable iff (!rst_n || !checks_armed) !(shift_load || clear) |=> $stable(
         cut_si
     );
   endproperty
@@ -190,7 +217,7 @@ module lb_hold
   assert property (p_si_steady);
 
   property p_cleared;
-    @(posedge clk) disable iff (!rst_n) (kill || unload_done) |=> (cut_si == '0) && !cut_so_gate;
+    @(posedge clk) disable iff (!rst_n || !checks_armed) (kill || unload_done) |=> (cut_si == '0) && !cut_so_gate;
   endproperty
   a_cleared :
   assert property (p_cleared);

@@ -18,4 +18,17 @@ lint_off -rule UNUSEDSIGNAL -file "*/lb_core.sv" -match "*trst_n*"
 lint_off -rule UNUSEDSIGNAL -file "*/lb_core.sv" -match "*tms*"
 lint_off -rule UNUSEDSIGNAL -file "*/lb_core.sv" -match "*tdi*"
 lint_off -rule UNUSEDSIGNAL -file "*/lb_core.sv" -match "*chan_in*"
-lint_off -rule UNUSEDSIGNAL -file "*/lb_core.sv" -match "*jtag_start_ok*"
+lint_off -rule UNUSEDSIGNAL -file "*/lb_core.sv" -match "*jtag_done*"
+lint_off -rule UNUSEDSIGNAL -file "*/lb_core.sv" -match "*jtag_error*"
+lint_off -rule UNUSEDSIGNAL -file "*/lb_core.sv" -match "*jtag_rdata*"
+
+// The field build has no signature store, so lb_acc leaves the signatures unread.
+lint_off -rule UNUSEDSIGNAL -file "*/lb_acc.sv" -match "*sig_valid*"
+lint_off -rule UNUSEDSIGNAL -file "*/lb_acc.sv" -match "*sig_interval*"
+lint_off -rule UNUSEDSIGNAL -file "*/lb_acc.sv" -match "*sig_value*"
+
+// The field build has no decompressor or compactor, so the channel strobe and
+// the masked samples that feed them are left unread in lb_core.
+lint_off -rule UNUSEDSIGNAL -file "*/lb_core.sv" -match "*occ_chan_strobe*"
+lint_off -rule UNUSEDSIGNAL -file "*/lb_core.sv" -match "*cmp_sample_valid*"
+lint_off -rule UNUSEDSIGNAL -file "*/lb_core.sv" -match "*cmp_sample_kept*"

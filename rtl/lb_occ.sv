@@ -4,6 +4,8 @@
 // its strobe is a flop that is high one cycle before the unit acting on it.
 // Whether a load is the final unload is known only once the descriptor is valid,
 // so the window events of the final load are dropped in the last stage instead.
+// In compressed mode every load starts with fill periods, which give only the
+// channel strobe, and the final unload gives one more strobe before it ends.
 module lb_occ
   import lb_pkg::*;
 (
@@ -21,6 +23,7 @@ module lb_occ
     input logic [  DEAD_W-1:0] se_trail,
     input logic [  DEAD_W-1:0] se_settle,
     input logic [  DEAD_W-1:0] so_release_lead,
+    input logic                compressed,
 
     // Run control
     input logic run_start,
@@ -37,17 +40,21 @@ module lb_occ
     output logic shift_load,
     output logic so_release,
     output logic so_engage,
-    output logic unload_done
+    output logic unload_done,
+    output logic chan_strobe
 );
 
   localparam int unsigned LOOKAHEAD = 4;
   localparam int unsigned ENTRY_W = 5;
   localparam logic [ENTRY_W-1:0] ENTRY_FIRST = ENTRY_W'(LOOKAHEAD);
   localparam logic [ENTRY_W-1:0] ENTRY_LAST = ENTRY_W'(T_ENTRY - 1);
+  localparam int unsigned FILL_PERIODS = 8;
+  localparam logic [LEN_W-1:0] FILL_LAST = LEN_W'(FILL_PERIODS - 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SEQ_IDLE,
     SEQ_ENTRY,
+    SEQ_FILL,
     SEQ_LOAD,
     SEQ_WINDOW
   } lb_occ_state_e;
@@ -104,21 +111,27 @@ module lb_occ
   logic                         half_span_on_q;
   logic                         half_span_on_d;
 
+  logic                         in_fill;
   logic                         in_load;
   logic                         in_window;
   logic                         entry_last;
   logic                         period_last;
+  logic                         fill_last;
   logic                         load_last;
+  lb_occ_state_e                load_state;
   logic                         window_last;
   logic                         shift_edge;
   logic                         se_on_hit;
   lb_occ_event_t                ahead;
+  logic                         period_ahead;
 
   // Strobe pipeline
   lb_occ_event_t                stage1_q;
   lb_occ_event_t                stage2_q;
   logic                         final_q;
+  logic                         period_stage1_q;
   logic                         drop;
+  logic                         strobe_ahead;
   logic                         load_first_q;
   logic                         window_next_q;
   logic                         shift_load_q;
@@ -128,6 +141,7 @@ module lb_occ
   logic                         so_release_q;
   logic                         so_engage_q;
   logic                         unload_done_q;
+  logic                         chan_strobe_q;
 
   // Window offsets from the program
   // The program is locked while busy, so these registers follow it freely with
@@ -177,12 +191,15 @@ module lb_occ
   end
 
   // Sequencer decode
+  assign in_fill = (state_q == SEQ_FILL);
   assign in_load = (state_q == SEQ_LOAD);
   assign in_window = (state_q == SEQ_WINDOW);
   assign entry_last = (entry_count_q == ENTRY_LAST);
   assign period_last = (div_count_q == div_last_q);
-  assign load_last = period_last && (shift_count_q == len_last_q);
+  assign fill_last = in_fill && period_last && (shift_count_q == FILL_LAST);
+  assign load_last = in_load && period_last && (shift_count_q == len_last_q);
   assign window_last = (window_count_q == window_last_q);
+  assign load_state = compressed ? SEQ_FILL : SEQ_LOAD;
 
   // The shift edge is the first half-phase cycle of the period, so it is the
   // first or the second cycle of the period.
@@ -195,7 +212,8 @@ module lb_occ
 
   always_comb begin
     ahead = '0;
-    ahead.load_start = in_load && (div_count_q == '0) && (shift_count_q == '0);
+    ahead.load_start = (compressed ? in_fill : in_load) && (div_count_q == '0) &&
+        (shift_count_q == '0);
     ahead.shift_start = in_load && (div_count_q == '0);
     ahead.window = in_window;
     ahead.window_start = in_window && (window_count_q == '0);
@@ -206,6 +224,9 @@ module lb_occ
     ahead.so_rise = in_window && !phase_q &&
         ((window_count_q == half_off_at_q) || (window_count_q == engage_late_at_q));
   end
+
+  // Every period of a load, fill or shift, has a channel strobe
+  assign period_ahead = (in_fill || in_load) && (div_count_q == '0);
 
   // Sequencer next state
   always_comb begin
@@ -229,16 +250,21 @@ module lb_occ
           se_level_d = 1'b1;
         end
         if (entry_last) begin
-          state_d = SEQ_LOAD;
+          state_d = load_state;
         end
       end
 
-      SEQ_LOAD: begin
+      // The fill periods count in the shift counter, which restarts for the shifts
+      SEQ_FILL, SEQ_LOAD: begin
         if (period_last) begin
           div_count_d   = '0;
           shift_count_d = shift_count_q + 1'b1;
         end else begin
           div_count_d = div_count_q + 1'b1;
+        end
+        if (fill_last) begin
+          state_d       = SEQ_LOAD;
+          shift_count_d = '0;
         end
         if (load_last) begin
           state_d        = SEQ_WINDOW;
@@ -266,7 +292,7 @@ module lb_occ
           half_span_on_d = 1'b0;
         end
         if (window_last) begin
-          state_d = SEQ_LOAD;
+          state_d = load_state;
         end
 
         // The final load was only known after the sequencer had entered its
@@ -328,14 +354,18 @@ module lb_occ
   // Strobe pipeline
   // Stage 1 holds the events of the cycle three ahead, so prep (T0 - 3) comes
   // from stage 1, advance (Ts - 2) from stage 2 and the other strobes from the
-  // output stage. final_load is taken with the first shift_load of a load, two
-  // cycles after prep, and the drop needs it from Tw - 2 on. A load is at least
-  // two cycles long, so that is always in time.
+  // output stage. chan_strobe (Tj - 2) is an output flop fed from stage 1,
+  // because it is also a port. final_load is taken in cycle T0 - 1, two cycles
+  // after prep, and the drop needs it from Tw - 2 on. A load is at least two
+  // cycles long, so that is always in time. The extra strobe of the final unload
+  // needs it in X0 - 3, which the fill periods leave well in time.
   assign drop = stage2_q.window && final_q;
+  assign strobe_ahead = compressed && (period_stage1_q || (stage1_q.window_start && final_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage1_q           <= '0;
+      period_stage1_q    <= 1'b0;
       stage2_q           <= '0;
       final_q            <= 1'b0;
       load_first_q       <= 1'b0;
@@ -347,8 +377,10 @@ module lb_occ
       so_release_q       <= 1'b0;
       so_engage_q        <= 1'b0;
       unload_done_q      <= 1'b0;
+      chan_strobe_q      <= 1'b0;
     end else if (kill || run_start) begin
       stage1_q           <= '0;
+      period_stage1_q    <= 1'b0;
       stage2_q           <= '0;
       final_q            <= 1'b0;
       load_first_q       <= 1'b0;
@@ -360,8 +392,10 @@ module lb_occ
       so_release_q       <= 1'b0;
       so_engage_q        <= 1'b0;
       unload_done_q      <= 1'b0;
+      chan_strobe_q      <= 1'b0;
     end else begin
       stage1_q           <= ahead;
+      period_stage1_q    <= period_ahead;
       stage2_q           <= stage1_q;
       load_first_q       <= stage2_q.load_start;
       window_next_q      <= stage2_q.window;
@@ -372,6 +406,7 @@ module lb_occ
       so_release_q       <= stage2_q.so_fall && !drop;
       so_engage_q        <= stage2_q.so_rise && !drop;
       unload_done_q      <= stage2_q.window_start && final_q;
+      chan_strobe_q      <= strobe_ahead;
       if (load_first_q) begin
         final_q <= final_load;
       end
@@ -391,12 +426,15 @@ module lb_occ
   assign so_release       = so_release_q && !kill;
   assign so_engage        = so_engage_q && !kill;
   assign unload_done      = unload_done_q && !kill;
+  assign chan_strobe      = chan_strobe_q && !kill;
 
   // Invariants
 `ifndef SYNTHESIS
   logic enable_next;
   logic shift_edge_next;
   logic edge_seen_q;
+  logic fill_q;
+  logic first_shift;
 
   assign enable_next     = clk_en_core_next || clk_en_half_next;
   assign shift_edge_next = clk_en_core_next && se_next;
@@ -410,6 +448,19 @@ module lb_occ
       edge_seen_q <= 1'b1;
     end
   end
+
+  // From the first cycle of a load to its first shift_load
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q <= 1'b0;
+    end else if (kill || run_start || shift_load) begin
+      fill_q <= 1'b0;
+    end else if (load_first_q) begin
+      fill_q <= 1'b1;
+    end
+  end
+
+  assign first_shift = shift_load && (load_first_q || fill_q);
 
   property p_run_start_phase;
     @(posedge clk) disable iff (!rst_n) run_start |-> !half_phase;
@@ -472,16 +523,42 @@ module lb_occ
   assert property (p_one_shift_edge);
 
   property p_shift_edge_seen;
-    @(posedge clk) disable iff (!rst_n || kill) (shift_load && !load_first_q) |-> edge_seen_q;
+    @(posedge clk) disable iff (!rst_n || kill) (shift_load && !first_shift) |-> edge_seen_q;
   endproperty
   a_shift_edge_seen :
   assert property (p_shift_edge_seen);
 
   property p_prep_then_advance;
-    @(posedge clk) disable iff (!rst_n || kill) prep |=> advance ##1 shift_load;
+    @(posedge clk) disable iff (!rst_n || kill) (prep && !compressed) |=> advance ##1 shift_load;
   endproperty
   a_prep_then_advance :
   assert property (p_prep_then_advance);
+
+  property p_prep_then_strobe;
+    @(posedge clk) disable iff (!rst_n || kill) (prep && compressed) |=> chan_strobe && !advance;
+  endproperty
+  a_prep_then_strobe :
+  assert property (p_prep_then_strobe);
+
+  property p_strobe_compressed;
+    @(posedge clk) disable iff (!rst_n) chan_strobe |-> compressed;
+  endproperty
+  a_strobe_compressed :
+  assert property (p_strobe_compressed);
+
+  property p_strobe_with_advance;
+    @(posedge clk) disable iff (!rst_n) (compressed && advance) |-> chan_strobe;
+  endproperty
+  a_strobe_with_advance :
+  assert property (p_strobe_with_advance);
+
+  // No clock edge in the fill periods
+  property p_fill_quiet;
+    @(posedge clk) disable iff (!rst_n) (compressed && (load_first_q || fill_q) && !shift_load)
+        |-> !enable_next;
+  endproperty
+  a_fill_quiet :
+  assert property (p_fill_quiet);
 
   property p_advance_then_shift_load;
     @(posedge clk) disable iff (!rst_n || kill) advance |=> shift_load;

@@ -2,7 +2,8 @@
 // then holds run_go while lb_pwr owns the power window, feeding the pattern
 // descriptor to the datapath. Each interval signature is compared with its
 // golden value as it arrives, and the end code from lb_pwr sets the status,
-// the fail lock and, for a POST that did not finish, the retry.
+// the fail lock and, for a POST that did not finish, the retry. A compressed
+// run has no signatures, so it ends with neither PASS nor FAIL.
 module lb_seq
   import lb_pkg::*;
 #(
@@ -156,15 +157,18 @@ module lb_seq
   assign all_compared = (compare_count_q == prog.intervals);
 
   // End of the power window
+  logic compressed;
   logic run_end;
   logic end_normal;
   logic run_pass;
   logic post_retry;
   logic run_clean;
 
+  // The program is locked while busy, and only the manufacturing build has compressed mode
+  assign compressed = CFG.mfg && prog.compressed;
   assign run_end = (state_q == SEQ_RUN) && pwr_end;
   assign end_normal = (pwr_end_code == END_NORMAL);
-  assign run_pass = end_normal && !killed_q && (fail_map_d == '0)
+  assign run_pass = end_normal && !killed_q && !compressed && (fail_map_d == '0)
       && (compare_count_d == prog.intervals);
   assign post_retry = run_end && !end_normal && (source_q == SRC_POST);
 
@@ -172,7 +176,7 @@ module lb_seq
   // clear the lock at its DONE. Letting go of keep_isolation early is what
   // releases isolation at the end of that run.
   assign run_clean = (state_q == SEQ_RUN) && all_compared && (fail_map_q == '0)
-      && !killed_q && !kill;
+      && !killed_q && !kill && !compressed;
 
   // State
   always_comb begin
@@ -435,10 +439,16 @@ module lb_seq
 
   property p_normal_end_complete;
     @(posedge clk) disable iff (!rst_n)
-        pwr_end && end_normal |-> !killed_q && (compare_count_d == prog.intervals);
+        pwr_end && end_normal && !compressed |-> !killed_q && (compare_count_d == prog.intervals);
   endproperty
   a_normal_end_complete :
   assert property (p_normal_end_complete);
+
+  property p_no_signature_compressed;
+    @(posedge clk) disable iff (!rst_n) compressed |-> !sig_valid;
+  endproperty
+  a_no_signature_compressed :
+  assert property (p_no_signature_compressed);
 
   property p_signature_order;
     @(posedge clk) disable iff (!rst_n)

@@ -18,6 +18,7 @@ module lb_seq_check
 
   localparam int unsigned MIN_DIV = 2;
   localparam int unsigned MAX_DIV = 16;
+  localparam int unsigned MIN_COMPRESSED_DIV = 3;
   localparam int unsigned SUM_W = 7;
   localparam int unsigned COUNT_W = 4;
 
@@ -49,11 +50,17 @@ module lb_seq_check
   logic [NUM_INTERVALS-1:0] interval_used_q;
   logic [NUM_INTERVALS-1:0] seed_zero_q;
   logic [NUM_INTERVALS-1:0] x_open_q;
+  logic                     compressed_q;
+  logic                     compactor_open_q;
 
+  logic                     compressed;
   logic                     field_bad;
   logic [NUM_INTERVALS-1:0] interval_used;
   logic [NUM_INTERVALS-1:0] seed_zero;
   logic [NUM_INTERVALS-1:0] x_open;
+
+  // Only the manufacturing build has compressed mode
+  assign compressed = CFG.mfg && prog.compressed;
 
   assign field_bad = (prog.stagger < DEAD_W'(MIN_STAGGER))
       || (prog.se_lead == '0)
@@ -74,20 +81,22 @@ module lb_seq_check
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      div_bad_q       <= 1'b0;
-      len_bad_q       <= 1'b0;
-      short_bad_q     <= 1'b0;
-      count_bad_q     <= 1'b0;
-      schedule_bad_q  <= 1'b0;
-      field_bad_q     <= 1'b0;
-      odd_bad_q       <= 1'b0;
-      mode_bad_q      <= 1'b0;
-      lead_sum_q      <= '0;
-      trail_sum_q     <= '0;
-      window_q        <= '0;
-      interval_used_q <= '0;
-      seed_zero_q     <= '0;
-      x_open_q        <= '0;
+      div_bad_q        <= 1'b0;
+      len_bad_q        <= 1'b0;
+      short_bad_q      <= 1'b0;
+      count_bad_q      <= 1'b0;
+      schedule_bad_q   <= 1'b0;
+      field_bad_q      <= 1'b0;
+      odd_bad_q        <= 1'b0;
+      mode_bad_q       <= 1'b0;
+      lead_sum_q       <= '0;
+      trail_sum_q      <= '0;
+      window_q         <= '0;
+      interval_used_q  <= '0;
+      seed_zero_q      <= '0;
+      x_open_q         <= '0;
+      compressed_q     <= 1'b0;
+      compactor_open_q <= 1'b0;
     end else begin
       div_bad_q <= (prog.shift_div < DIV_W'(MIN_DIV)) || (prog.shift_div > DIV_W'(MAX_DIV));
       len_bad_q <= (prog.shift_len == '0) || (prog.shift_len > LEN_W'(MAX_CHAIN_LEN));
@@ -98,7 +107,7 @@ module lb_seq_check
       schedule_bad_q <= (prog.run_length == '0);
       field_bad_q <= field_bad;
       odd_bad_q <= (prog.shift_div == DIV_W'(MIN_DIV)) && prog.window[0];
-      mode_bad_q <= prog.compressed && !CFG.mfg;
+      mode_bad_q <= prog.compressed && (!CFG.mfg || (prog.shift_div < DIV_W'(MIN_COMPRESSED_DIV)));
       // The pulse fields hold the count minus one
       lead_sum_q <= SUM_W'(prog.se_lead) + SUM_W'(prog.core_pulses) + SUM_W'(prog.stagger)
           + SUM_W'(1);
@@ -108,6 +117,8 @@ module lb_seq_check
       interval_used_q <= interval_used;
       seed_zero_q <= seed_zero;
       x_open_q <= x_open;
+      compressed_q <= compressed;
+      compactor_open_q <= |(CFG.x_source_chains & ~prog.compactor_mask);
     end
   end
 
@@ -130,7 +141,7 @@ module lb_seq_check
       fail_q[ERR_WINDOW]      <= (window_q < window_min);
       fail_q[ERR_ODD_WINDOW]  <= odd_bad_q;
       fail_q[ERR_ZERO_SEED]   <= |(seed_zero_q & interval_used_q);
-      fail_q[ERR_UNMASKED_X]  <= |(x_open_q & interval_used_q);
+      fail_q[ERR_UNMASKED_X]  <= compressed_q ? compactor_open_q : |(x_open_q & interval_used_q);
       fail_q[ERR_MODE]        <= mode_bad_q;
     end
   end

@@ -13,9 +13,13 @@ module lb_cmp_flat
     input  logic [$bits(lb_pat_t)-1:0] pat_bits,
     input  logic [     NUM_CHAINS-1:0] unload_mask,
     input  logic [          LEN_W-1:0] shift_len,
+    input  logic                       compressed,
+    input  logic [     NUM_CHAINS-1:0] comp_mask,
     output logic                       sig_valid,
     output logic [     INTERVAL_W-1:0] sig_interval,
-    output logic [         MISR_W-1:0] sig_value
+    output logic [         MISR_W-1:0] sig_value,
+    output logic                       sample_valid,
+    output logic [     NUM_CHAINS-1:0] sample_kept
 );
 
   function automatic lb_cfg_t test_cfg();
@@ -38,9 +42,13 @@ module lb_cmp_flat
       .pat         (lb_pat_t'(pat_bits)),
       .unload_mask (unload_mask),
       .shift_len   (shift_len),
+      .compressed  (compressed),
+      .comp_mask   (comp_mask),
       .sig_valid   (sig_valid),
       .sig_interval(sig_interval),
-      .sig_value   (sig_value)
+      .sig_value   (sig_value),
+      .sample_valid(sample_valid),
+      .sample_kept (sample_kept)
   );
 
 endmodule

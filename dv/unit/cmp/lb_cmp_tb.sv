@@ -1,4 +1,5 @@
-// lb_cmp unit testbench: random unloads against a MISR model of the Response rules
+// lb_cmp unit testbench: random unloads against a MISR model of the Response rules,
+// and the masked samples that lb_cmp gives the compactor in both modes
 `timescale 1ns / 1ps
 `include "lb_cmp_lengths.svh"
 
@@ -23,11 +24,20 @@ module lb_cmp_tb;
   logic                         sig_valid;
   logic        [           2:0] sig_interval;
   logic        [    MISR_W-1:0] sig_value;
+  logic                         compressed;
+  logic        [NUM_CHAINS-1:0] comp_mask;
+  logic                         sample_valid;
+  logic        [NUM_CHAINS-1:0] sample_kept;
 
   int unsigned                  cycle;
   int unsigned                  expected_cycle   [$];
   logic        [           2:0] expected_interval[$];
   logic        [    MISR_W-1:0] expected_value   [$];
+  int unsigned                  sample_cycle     [$];
+  logic        [NUM_CHAINS-1:0] sample_value     [$];
+  bit                           sample_any       [$];
+  int                           samples;
+  int                           compressed_runs;
   int                           errors;
   int                           signatures;
   int                           runs;
@@ -44,9 +54,13 @@ module lb_cmp_tb;
       .pat_bits    (pat_bits),
       .unload_mask (unload_mask),
       .shift_len   (shift_len),
+      .compressed  (compressed),
+      .comp_mask   (comp_mask),
       .sig_valid   (sig_valid),
       .sig_interval(sig_interval),
-      .sig_value   (sig_value)
+      .sig_value   (sig_value),
+      .sample_valid(sample_valid),
+      .sample_kept (sample_kept)
   );
 
   initial clk = 1'b0;
@@ -117,6 +131,15 @@ module lb_cmp_tb;
     expected_cycle.delete();
     expected_interval.delete();
     expected_value.delete();
+    sample_cycle.delete();
+    sample_value.delete();
+    sample_any.delete();
+  endtask
+
+  task automatic pop_sample();
+    void'(sample_cycle.pop_front());
+    void'(sample_value.pop_front());
+    void'(sample_any.pop_front());
   endtask
 
   task automatic error(string text);
@@ -154,14 +177,33 @@ module lb_cmp_tb;
         error($sformatf("missing sig_valid for interval %0d", expected_interval[0]));
         pop_expected();
       end
+
+      // Masked samples, one cycle after each shift_load of an unload
+      if ($isunknown(sample_valid)) error("unknown sample_valid");
+      if (sample_valid === 1'b1) begin
+        if (sample_cycle.size() == 0 || sample_cycle[0] != cycle) begin
+          error("unexpected sample_valid");
+        end else begin
+          if (!sample_any[0] && sample_kept !== sample_value[0]) begin
+            error($sformatf("masked sample %h, expected %h", sample_kept, sample_value[0]));
+          end
+          samples++;
+          pop_sample();
+        end
+      end else if (sample_cycle.size() != 0 && sample_cycle[0] <= cycle) begin
+        error("missing sample_valid");
+        pop_sample();
+      end
     end
   end
 
   // One run: load 0, then N loads each unloading the previous pattern. A stop
   // after a given number of shift_load strobes models a kill, and a reset after
   // a given number models a reset in mid-run.
+  // In compressed mode every load is sampled, and the compactor mask replaces
+  // the X masks while the descriptor and XMASK inputs carry junk.
   task automatic run(int intervals, int patterns, int len, int div, int window, int stop_after,
-                     bit reset_at_stop, int x_chain);
+                     bit reset_at_stop, int x_chain, bit comp = 1'b0);
     logic [NUM_CHAINS-1:0] masks[NUM_INTERVALS];
     logic [MISR_W-1:0] model;
     logic [NUM_CHAINS-1:0] sample;
@@ -179,10 +221,16 @@ module lb_cmp_tb;
       masks[k] = random_mask();
       if (x_chain >= 0) masks[k][x_chain] = 1'b0;
     end
+    if (comp) begin
+      for (int k = 1; k < NUM_INTERVALS; k++) masks[k] = masks[0];
+    end
     next_cycle();
-    shift_len = LEN_W'(len);
+    shift_len  = LEN_W'(len);
+    compressed = comp;
+    comp_mask  = masks[0];
     repeat (4) next_cycle();
     runs++;
+    if (comp) compressed_runs++;
 
     for (int p = 0; p <= total; p++) begin
       unload   = p - 1;
@@ -193,8 +241,8 @@ module lb_cmp_tb;
       // Prep, two cycles ahead of the first shift_load
       next_cycle();
       prep        = 1'b1;
-      pat_bits    = pack_pat(p != 0, first, last, interval);
-      unload_mask = (p == 0) ? garbage_word() : masks[interval];
+      pat_bits    = comp ? PAT_W'($urandom) : pack_pat(p != 0, first, last, interval);
+      unload_mask = (p == 0 || comp) ? garbage_word() : masks[interval];
       next_cycle();
 
       for (int s = 0; s < len; s++) begin
@@ -202,7 +250,7 @@ module lb_cmp_tb;
         shift_load = 1'b1;
         sample = '0;
         for (int c = 0; c < NUM_CHAINS; c++) begin
-          if (p == 0 || masks[interval][c] || s >= chain_length(c)) begin
+          if ((p == 0 && !comp) || masks[interval][c] || s >= chain_length(c)) begin
             cut_so[c] = garbage_bit();
           end else begin
             sample[c] = 1'($urandom);
@@ -213,7 +261,12 @@ module lb_cmp_tb;
           cut_so[x_chain] = 1'bx;
           expect_x = 1'b1;
         end
-        if (p != 0) begin
+        if (p != 0 || comp) begin
+          sample_cycle.push_back(cycle + 1);
+          sample_value.push_back(sample);
+          sample_any.push_back(p != 0 && s == len - 1 && x_chain >= 0);
+        end
+        if (p != 0 && !comp) begin
           if (s == 0 && first) model = '0;
           model = misr_step(model, sample);
           if (s == len - 1 && last && x_chain < 0) begin
@@ -256,7 +309,7 @@ module lb_cmp_tb;
     endcase
   endfunction
 
-  task automatic random_run(int stop_mode);
+  task automatic random_run(int stop_mode, bit comp);
     int intervals;
     int patterns;
     int len;
@@ -269,7 +322,7 @@ module lb_cmp_tb;
     if (len * intervals * patterns * div > 40000) intervals = 1;
     stop_after = -1;
     if (stop_mode != 0) stop_after = $urandom_range(1, (intervals * patterns + 1) * len);
-    run(intervals, patterns, len, div, $urandom_range(9, 30), stop_after, stop_mode == 2, -1);
+    run(intervals, patterns, len, div, $urandom_range(9, 30), stop_after, stop_mode == 2, -1, comp);
   endtask
 
   initial begin
@@ -283,7 +336,11 @@ module lb_cmp_tb;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     errors = 0;
     signatures = 0;
+    samples = 0;
+    compressed_runs = 0;
     runs = 0;
+    compressed = 1'b0;
+    comp_mask = '0;
     expect_x = 1'b0;
     saw_x = 1'b0;
     rst_n = 1'b0;
@@ -310,7 +367,14 @@ module lb_cmp_tb;
     run(2, 1, 5, 2, 12, 10, 1'b1, -1);
     run(2, 2, 16, 3, 12, -1, 1'b0, -1);
 
-    for (int r = 0; r < num_runs; r++) random_run((r % 5 == 3) ? 1 : (r % 7 == 5) ? 2 : 0);
+    for (int r = 0; r < num_runs; r++) begin
+      random_run((r % 5 == 3) ? 1 : (r % 7 == 5) ? 2 : 0, r % 3 == 1);
+    end
+
+    // Compressed runs, then a weighted run with an interval that starts clean
+    run(2, 2, 9, 3, 12, -1, 1'b0, -1, 1'b1);
+    run(1, 1, 256, 3, 12, -1, 1'b0, -1, 1'b1);
+    run(2, 2, 5, 4, 12, -1, 1'b0, -1);
 
     // An unmasked X must reach the MISR, which shows that the X checks bite
     if (x_mode) begin
@@ -321,8 +385,11 @@ module lb_cmp_tb;
     repeat (10) next_cycle();
     if (expected_cycle.size() != 0)
       error($sformatf("%0d signatures missing", expected_cycle.size()));
-    $display("lb_cmp_tb: %0d runs, %0d signatures checked, %0d errors", runs, signatures, errors);
-    if (errors == 0 && signatures > 0) begin
+    if (sample_cycle.size() != 0) error($sformatf("%0d samples missing", sample_cycle.size()));
+    $display(
+        "lb_cmp_tb: %0d runs (%0d compressed), %0d signatures and %0d samples checked, %0d errors",
+        runs, compressed_runs, signatures, samples, errors);
+    if (errors == 0 && signatures > 0 && compressed_runs > 0) begin
       $display("RESULT: ok");
       $finish;
     end else begin

@@ -4,7 +4,7 @@ module lb_tb_occ;
   import lb_tb_occ_model_pkg::*;
 
   localparam int NUM_RUNS = 600;
-  localparam int NUM_CORNERS = 8;
+  localparam int NUM_CORNERS = 11;
   localparam int MAX_REPORTS = 20;
   localparam int TAIL_CYCLES = 6;
   localparam int CLOCK_HALF = 5;
@@ -25,6 +25,7 @@ module lb_tb_occ;
   logic            [  DEAD_W-1:0] se_trail;
   logic            [  DEAD_W-1:0] se_settle;
   logic            [  DEAD_W-1:0] so_release_lead;
+  logic                           compressed;
   logic                           run_start;
   logic                           kill;
   logic                           final_load;
@@ -49,9 +50,11 @@ module lb_tb_occ;
   int                             min_windows;
   int                             min_staggers;
   int                             odd_periods;
-  int                             div_seen        [17];
-  int                             len_seen        [ 4];
-  int                             pulses_seen     [ 4] [4];
+  int                             compressed_runs;
+  int                             compressed_stops;
+  int                             div_seen         [17];
+  int                             len_seen         [ 4];
+  int                             pulses_seen      [ 4] [4];
 
   lb_occ u_occ (
       .clk             (clk),
@@ -66,6 +69,7 @@ module lb_tb_occ;
       .se_trail        (se_trail),
       .se_settle       (se_settle),
       .so_release_lead (so_release_lead),
+      .compressed      (compressed),
       .run_start       (run_start),
       .kill            (kill),
       .final_load      (final_load),
@@ -78,7 +82,8 @@ module lb_tb_occ;
       .shift_load      (got.shift_load),
       .so_release      (got.so_release),
       .so_engage       (got.so_engage),
-      .unload_done     (got.unload_done)
+      .unload_done     (got.unload_done),
+      .chan_strobe     (got.chan_strobe)
   );
 
   initial begin
@@ -131,12 +136,16 @@ module lb_tb_occ;
     if (prog.div == 2 && prog.window % 2 == 1) begin
       prog.window = prog.window == 255 ? 254 : prog.window + 1;
     end
+    // Compressed mode needs D >= 3
+    prog.compressed = chance(35);
+    if (prog.compressed && prog.div == 2) prog.div = 3;
     return prog;
   endfunction
 
   // Corner programs, run first: the shortest periods, the default POST
-  // program, the widest window fields, the widest window and an so_gate
-  // release in the last shift cycle.
+  // program, the widest window fields, the widest window, an so_gate
+  // release in the last shift cycle, and then compressed mode at its shortest
+  // period, at the default program and at the longest division.
   function automatic occ_prog_t corner_prog(int index);
     occ_prog_t prog;
     prog = '{
@@ -149,7 +158,8 @@ module lb_tb_occ;
         se_lead: 1,
         se_trail: 1,
         se_settle: 1,
-        so_release: 1
+        so_release: 1,
+        compressed: 1'b0
     };
     case (index)
       1: prog.div = 3;
@@ -158,7 +168,7 @@ module lb_tb_occ;
         prog.window = 9;
       end
       3: prog.len = 2;
-      4:
+      4, 9:
       prog = '{
           len: 256,
           div: 4,
@@ -169,7 +179,8 @@ module lb_tb_occ;
           se_lead: 4,
           se_trail: 4,
           se_settle: 4,
-          so_release: 2
+          so_release: 2,
+          compressed: index == 9
       };
       5:
       prog = '{
@@ -182,7 +193,8 @@ module lb_tb_occ;
           se_lead: 15,
           se_trail: 15,
           se_settle: 15,
-          so_release: 15
+          so_release: 15,
+          compressed: 1'b0
       };
       6: begin
         prog.len    = 7;
@@ -195,6 +207,15 @@ module lb_tb_occ;
         prog.se_lead    = 6;
         prog.so_release = 6;
         prog.window     = 14;
+      end
+      8: begin
+        prog.div        = 3;
+        prog.compressed = 1'b1;
+      end
+      10: begin
+        prog.len        = 2;
+        prog.div        = 16;
+        prog.compressed = 1'b1;
       end
       default: ;
     endcase
@@ -212,11 +233,12 @@ module lb_tb_occ;
     se_trail        = DEAD_W'(prog.se_trail);
     se_settle       = DEAD_W'(prog.se_settle);
     so_release_lead = DEAD_W'(prog.so_release);
+    compressed      = prog.compressed;
   endtask
 
   function automatic string show(occ_out_t value);
     return $sformatf(
-        "se %0b core %0b half %0b prep %0b adv %0b load %0b rel %0b eng %0b done %0b",
+        "se %0b core %0b half %0b prep %0b adv %0b load %0b rel %0b eng %0b done %0b strobe %0b",
         value.se_next,
         value.clk_en_core_next,
         value.clk_en_half_next,
@@ -225,7 +247,8 @@ module lb_tb_occ;
         value.shift_load,
         value.so_release,
         value.so_engage,
-        value.unload_done
+        value.unload_done,
+        value.chan_strobe
     );
   endfunction
 
@@ -280,7 +303,7 @@ module lb_tb_occ;
     end
     if (run < NUM_CORNERS) begin
       patterns = 3;
-    end else if (prog.len * prog.div > 1024) begin
+    end else if ((prog.len + (prog.compressed ? FILL_PERIODS : 0)) * prog.div > 1024) begin
       patterns = random_range(1, 2);
     end else begin
       patterns = random_range(1, 4);
@@ -313,12 +336,13 @@ module lb_tb_occ;
           prog.half_pulses
       ),
       $sformatf(
-          "stagger %0d lead %0d trail %0d settle %0d release %0d N %0d kill %0d",
+          "stagger %0d lead %0d trail %0d settle %0d release %0d C %0b N %0d kill %0d",
           prog.stagger,
           prog.se_lead,
           prog.se_trail,
           prog.se_settle,
           prog.so_release,
+          prog.compressed,
           patterns,
           kill_at
       )
@@ -353,6 +377,8 @@ module lb_tb_occ;
     if (prog.window == window_min(prog)) min_windows++;
     if (prog.stagger == 4) min_staggers++;
     if (model.period % 2 == 1) odd_periods++;
+    if (prog.compressed) compressed_runs++;
+    if (prog.compressed && kill_at <= last) compressed_stops++;
     div_seen[prog.div]++;
     foreach (SPECIAL_LENS[i]) begin
       if (prog.len == SPECIAL_LENS[i]) len_seen[i]++;
@@ -368,22 +394,24 @@ module lb_tb_occ;
     end
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
     void'(random_word());
-    model         = new();
+    model            = new();
 
-    errors        = 0;
-    checked       = 0;
-    cycle         = 0;
-    run_zero      = 0;
-    kills         = 0;
-    resets        = 0;
-    quick_starts  = 0;
-    release_cycle = -1;
-    late_windows  = 0;
-    early_windows = 0;
-    late_shifts   = 0;
-    min_windows   = 0;
-    min_staggers  = 0;
-    odd_periods   = 0;
+    errors           = 0;
+    checked          = 0;
+    cycle            = 0;
+    run_zero         = 0;
+    kills            = 0;
+    resets           = 0;
+    quick_starts     = 0;
+    release_cycle    = -1;
+    late_windows     = 0;
+    early_windows    = 0;
+    late_shifts      = 0;
+    min_windows      = 0;
+    min_staggers     = 0;
+    odd_periods      = 0;
+    compressed_runs  = 0;
+    compressed_stops = 0;
     foreach (div_seen[i]) div_seen[i] = 0;
     foreach (len_seen[i]) len_seen[i] = 0;
     foreach (pulses_seen[i, j]) pulses_seen[i][j] = 0;
@@ -406,7 +434,8 @@ module lb_tb_occ;
 
     // Every required case must have been seen
     covered = kills > 0 && resets > 0 && quick_starts > 0 && late_windows > 0 && early_windows > 0 && late_shifts > 0 &&
-        min_windows > 0 && min_staggers > 0 && odd_periods > 0;
+        min_windows > 0 && min_staggers > 0 && odd_periods > 0 && compressed_runs > 0 &&
+        compressed_stops > 0;
     foreach (SPECIAL_DIVS[i]) covered &= div_seen[SPECIAL_DIVS[i]] > 0;
     foreach (len_seen[i]) covered &= len_seen[i] > 0;
     foreach (pulses_seen[i, j]) covered &= pulses_seen[i][j] > 0;
@@ -421,6 +450,8 @@ module lb_tb_occ;
              min_staggers, odd_periods);
     $display("coverage: L = 1, 2, 255, 256 in %0d %0d %0d %0d runs", len_seen[0], len_seen[1],
              len_seen[2], len_seen[3]);
+    $display("coverage: %0d compressed runs, %0d of them stopped", compressed_runs,
+             compressed_stops);
     if (!covered) begin
       $display("ERROR: a required case was not covered");
     end

@@ -2,6 +2,7 @@
 package lb_tb_occ_model_pkg;
 
   localparam int ENTRY_CYCLES = 24;
+  localparam int FILL_PERIODS = 8;
 
   // Program in plain counts (pulse fields are counts here, not count minus one)
   typedef struct {
@@ -15,6 +16,7 @@ package lb_tb_occ_model_pkg;
     int se_trail;
     int se_settle;
     int so_release;
+    bit compressed;
   } occ_prog_t;
 
   typedef struct packed {
@@ -27,6 +29,7 @@ package lb_tb_occ_model_pkg;
     logic so_release;
     logic so_engage;
     logic unload_done;
+    logic chan_strobe;
   } occ_out_t;
 
   function automatic int window_min(occ_prog_t prog);
@@ -42,7 +45,7 @@ package lb_tb_occ_model_pkg;
         prog.se_trail <= 15 && prog.se_settle >= 1 && prog.se_settle <= 15 &&
         prog.so_release >= 1 && prog.so_release <= prog.se_lead &&
         prog.window >= window_min(prog) && prog.window <= 255 &&
-        !(prog.div == 2 && prog.window % 2 == 1);
+        !(prog.div == 2 && prog.window % 2 == 1) && !(prog.compressed && prog.div < 3);
   endfunction
 
   // The model class lives in its package file
@@ -50,6 +53,7 @@ package lb_tb_occ_model_pkg;
   class lb_tb_occ_model;
     occ_prog_t prog;
     int patterns;
+    int fill;
     int shift_cycles;
     int period;
     int exit_cycle;
@@ -101,10 +105,13 @@ package lb_tb_occ_model_pkg;
       int last_core;
       int first_half;
       int last_half;
+      int period_at;
 
       prog          = new_prog;
       patterns      = new_patterns;
-      shift_cycles  = prog.len * prog.div;
+      // Every load, the final unload too, starts with the fill periods in compressed mode
+      fill          = prog.compressed ? FILL_PERIODS : 0;
+      shift_cycles  = (prog.len + fill) * prog.div;
       period        = shift_cycles + prog.window;
       exit_cycle    = load_start(patterns) + shift_cycles;
       late_windows  = 0;
@@ -125,18 +132,24 @@ package lb_tb_occ_model_pkg;
         t0 = load_start(p);
         expect_q[t0-3+1].prep = 1'b1;
 
+        // Every period of the load has scan enable high and a channel strobe
+        for (int j = 0; j < prog.len + fill; j++) begin
+          period_at = t0 + j * prog.div;
+          if (prog.compressed) expect_q[period_at-2+1].chan_strobe = 1'b1;
+          for (int c = 0; c < prog.div; c++) begin
+            se[period_at+c] = 1'b1;
+          end
+        end
+
         // Shift periods
         for (int s = 0; s < prog.len; s++) begin
-          shift_at = t0 + s * prog.div;
+          shift_at = t0 + (fill + s) * prog.div;
           edge_at  = phase_high(shift_at) ? shift_at : shift_at + 1;
           if (edge_at != shift_at) late_shifts++;
           expect_q[shift_at-2+1].advance    = 1'b1;
           expect_q[shift_at-1+1].shift_load = 1'b1;
           core[edge_at] = 1'b1;
           half[edge_at] = 1'b1;
-          for (int c = 0; c < prog.div; c++) begin
-            se[shift_at+c] = 1'b1;
-          end
         end
 
         // Capture window
@@ -165,8 +178,9 @@ package lb_tb_occ_model_pkg;
         end
       end
 
-      // Final unload ends at X0
+      // Final unload ends at X0, with one more channel strobe before
       expect_q[exit_cycle-1+1].unload_done = 1'b1;
+      if (prog.compressed) expect_q[exit_cycle-2+1].chan_strobe = 1'b1;
 
       // Each next value shows the port value of the following cycle
       for (int t = -1; t < exit_cycle; t++) begin

@@ -4,7 +4,7 @@ set -uo pipefail
 
 here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 root="$(cd "${here}/../../.." && pwd)"
-build="${root}/build/occ"
+build="${LB_BUILD_DIR:-${root}/build/occ}"
 mkdir -p "${build}"
 
 # Reuse compiled runtime objects between runs

@@ -115,6 +115,8 @@ module lb_seq_env
   int cov_reset_in_run = 0;
   int cov_preps = 0;
   int cov_random_taken = 0;
+  int cov_compressed_done = 0;
+  int cov_compressed_lock = 0;
 
   function automatic void error(string msg);
     errors++;
@@ -188,7 +190,8 @@ module lb_seq_env
     for (int j = 0; j <= n; j++) begin
       longint start = t0 + longint'(T_ENTRY) + longint'(j) * period;
       prep_at[start-3] = 1;
-      if (j > 0 && ((j - 1) % n_pat == n_pat - 1)) begin
+      // A compressed run gives no signatures
+      if (j > 0 && ((j - 1) % n_pat == n_pat - 1) && !compressed_mode(CFG, prog)) begin
         sig_event_t ev;
         longint at = start + longint'(shift) - 1 + urange(0, 2);
         ev.interval = INTERVAL_W'((j - 1) / n_pat);
@@ -329,6 +332,10 @@ module lb_seq_env
         cov_end[int'(in.pwr_end_code)]++;
         if (model.pass) cov_pass++;
         if (model.fail) cov_fail++;
+        if (compressed_mode(CFG, in.prog) && in.pwr_end_code == END_NORMAL) begin
+          cov_compressed_done++;
+          if (model.lock) cov_compressed_lock++;
+        end
       end
       if (in.clear_done && exp_out.status.done) cov_clear_done++;
       if (in.clear_missed && exp_out.status.missed_tick && !model.ev_missed) cov_clear_missed++;
@@ -506,6 +513,7 @@ module lb_seq_env
     p.iso_hold = 8'd2;
     p.period_enable = 1'b0;
     p.compressed = 1'b0;
+    p.compactor_mask = CFG.x_source_chains | $urandom();
     for (int k = 0; k < NUM_INTERVALS; k++) begin
       p.seed[k] = {$urandom(), $urandom() | 32'h1};
       p.hold_seed[k] = 16'($urandom()) | 16'h8000;
@@ -566,8 +574,21 @@ module lb_seq_env
         if ($urandom_range(0, 1) == 1) p.seed[k] = '0;
         else p.hold_seed[k] = '0;
       end
-      10: p.x_mask[k] = p.x_mask[k] & ~(CFG.x_source_chains & (32'h1 << x_chain()));
-      11: p.compressed = 1'b1;
+      10: begin
+        if (compressed_mode(CFG, p)) begin
+          p.compactor_mask = p.compactor_mask & ~(CFG.x_source_chains & (32'h1 << x_chain()));
+        end else begin
+          p.x_mask[k] = p.x_mask[k] & ~(CFG.x_source_chains & (32'h1 << x_chain()));
+        end
+      end
+      // The manufacturing build takes compressed mode, but not with D = 2
+      11: begin
+        p.compressed = 1'b1;
+        if (CFG.mfg) begin
+          p.shift_div = 5'd2;
+          p.window = p.window & ~8'd1;
+        end
+      end
       default: ;
     endcase
     return p;
@@ -604,6 +625,12 @@ module lb_seq_env
         + 2 * (int'(p.half_pulses) + 1) + int'(p.se_trail) + int'(p.se_settle) - 1;
     p.window = 8'(w_min + $urandom_range(0, 2));
     if (p.shift_div == 5'd2 && p.window[0]) p.window = p.window + 8'd1;
+    // Compressed runs in the manufacturing build, where the X masks no longer count
+    if (CFG.mfg && $urandom_range(0, 2) == 0) begin
+      p.compressed = 1'b1;
+      if (p.shift_div == 5'd2) p.shift_div = 5'd3;
+      if ($urandom_range(0, 1) == 1) p.x_mask[0] = '0;
+    end
     // One rule in three broken, sometimes just past the edge
     if ($urandom_range(0, 2) == 0) begin
       case ($urandom_range(
@@ -781,6 +808,17 @@ module lb_seq_env
     if (status.lock || !status.pass) error("clean run did not clear the lock");
     apb_run(p, PWR_KILL, 8'h0F);
     apb_run(p, PWR_NORMAL, 8'h08);
+    if (CFG.mfg) begin
+      // A compressed run ends with neither PASS nor FAIL and keeps the lock
+      p.compressed = 1'b1;
+      p.x_mask[0]  = '0;
+      apb_run(p, PWR_NORMAL, 8'h00);
+      if (!status.done || status.pass || status.fail || !status.lock || status.err != ERR_NONE) begin
+        error($sformatf("compressed run status %h", status));
+      end
+      p.compressed = 1'b0;
+      p.x_mask[0]  = CFG.x_source_chains;
+    end
     apb_run(p, PWR_NORMAL, 8'h00);
   endtask
 
@@ -878,7 +916,11 @@ module lb_seq_env
     end
 
     for (int code = 1; code <= 11; code++) begin
-      if (code != 11 || !CFG.mfg) require($sformatf("error code %0d", code), cov_err[code]);
+      require($sformatf("error code %0d", code), cov_err[code]);
+    end
+    if (CFG.mfg) begin
+      require("completed compressed run", cov_compressed_done);
+      require("compressed run with the lock set", cov_compressed_lock);
     end
     require("clean check", cov_err[0]);
     require("APB start", cov_source[int'(SRC_APB)]);

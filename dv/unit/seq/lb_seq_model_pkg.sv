@@ -56,6 +56,11 @@ package lb_seq_model_pkg;
     PHASE_RUN
   } phase_e;
 
+  // A compressed run needs the manufacturing build
+  function automatic bit compressed_mode(lb_cfg_t cfg, lb_prog_t p);
+    return cfg.mfg && p.compressed;
+  endfunction
+
   // Program check, straight from the code table
   function automatic lb_err_e check_program(lb_cfg_t cfg, lb_prog_t p);
     int longest = 0;
@@ -85,10 +90,15 @@ package lb_seq_model_pkg;
     for (int k = 0; k < int'(p.intervals); k++) begin
       if (p.seed[k] == 0 || p.hold_seed[k] == 0) return ERR_ZERO_SEED;
     end
-    for (int k = 0; k < int'(p.intervals); k++) begin
-      if ((cfg.x_source_chains & ~p.x_mask[k]) != 0) return ERR_UNMASKED_X;
+    // Compressed mode checks the compactor mask instead of the X masks
+    if (compressed_mode(cfg, p)) begin
+      if ((cfg.x_source_chains & ~p.compactor_mask) != 0) return ERR_UNMASKED_X;
+    end else begin
+      for (int k = 0; k < int'(p.intervals); k++) begin
+        if ((cfg.x_source_chains & ~p.x_mask[k]) != 0) return ERR_UNMASKED_X;
+      end
     end
-    if (p.compressed && !cfg.mfg) return ERR_MODE;
+    if (p.compressed && (!cfg.mfg || p.shift_div < 3)) return ERR_MODE;
     return ERR_NONE;
   endfunction
 
@@ -227,7 +237,7 @@ package lb_seq_model_pkg;
       o.hold_reset = post_pending;
       // Isolation may let go once every interval has compared clean
       clean = (phase == PHASE_RUN) && (compares == int'(in.prog.intervals)) && (fail_map == 0)
-          && !killed && !in.kill;
+          && !killed && !in.kill && !compressed_mode(cfg, in.prog);
       o.keep_isolation = lock && !clean;
       o.apb_start_ok = !busy() && !in.jtag_start;
       o.jtag_start_ok = !busy();
@@ -302,8 +312,9 @@ package lb_seq_model_pkg;
           run_go = 0;
           run_active = 0;
           fail = (fail_map != 0);
+          // A compressed run has no signature, so it neither passes nor fails
           pass = (in.pwr_end_code == END_NORMAL) && !killed && (fail_map == 0)
-              && (compares == int'(in.prog.intervals));
+              && (compares == int'(in.prog.intervals)) && !compressed_mode(cfg, in.prog);
           aborted = (in.pwr_end_code == END_ABORT);
           timeout = (in.pwr_end_code == END_TIMEOUT);
           if (pass && lock) begin

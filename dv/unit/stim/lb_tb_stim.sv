@@ -59,6 +59,7 @@ module lb_tb_stim;
     logic [NUM_WSETS-1:0][WCODE_W-1:0][NUM_CHAINS-1:0] weight_plane;
     int unsigned density;
     logic [NUM_CHAINS-1:0] hold_enable;
+    bit compressed;
     stop_e stop;
 
     function new(string run_name);
@@ -71,6 +72,7 @@ module lb_tb_stim;
       run_length  = '{1, 1, 0, 0};
       density     = 7;
       hold_enable = $urandom;
+      compressed  = 1'b0;
       stop        = STOP_NONE;
       for (int k = 0; k < NUM_INTERVALS; k++) begin
         do seed[k] = {$urandom, $urandom}; while (seed[k] == '0);
@@ -111,6 +113,8 @@ module lb_tb_stim;
   logic    [ DENSITY_W-1:0]                              density;
   logic    [NUM_CHAINS-1:0]                              hold_enable;
   logic    [NUM_CHAINS-1:0]                              weighted;
+  logic                                                  compressed;
+  logic    [NUM_CHAINS-1:0]                              decompressed;
   logic    [NUM_CHAINS-1:0]                              cut_si;
   logic                                                  cut_so_gate;
 
@@ -129,27 +133,29 @@ module lb_tb_stim;
   );
 
   lb_hold u_hold (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .run_start  (run_start),
-      .kill       (kill),
-      .prep       (prep),
-      .pat        (pat),
-      .hold_seed  (hold_seed),
-      .advance    (advance),
-      .shift_load (shift_load),
-      .so_release (so_release),
-      .so_engage  (so_engage),
-      .unload_done(unload_done),
-      .density    (density),
-      .hold_enable(hold_enable),
-      .weighted   (weighted),
-      .cut_si     (cut_si),
-      .cut_so_gate(cut_so_gate)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .run_start   (run_start),
+      .kill        (kill),
+      .prep        (prep),
+      .pat         (pat),
+      .hold_seed   (hold_seed),
+      .advance     (advance),
+      .shift_load  (shift_load),
+      .so_release  (so_release),
+      .so_engage   (so_engage),
+      .unload_done (unload_done),
+      .density     (density),
+      .hold_enable (hold_enable),
+      .weighted    (weighted),
+      .compressed  (compressed),
+      .decompressed(decompressed),
+      .cut_si      (cut_si),
+      .cut_so_gate (cut_so_gate)
   );
 
   // Model state
-  strobe_t                          schedule               [            $];
+  strobe_t                          schedule                [            $];
   logic            [    PRPG_W-1:0] model_state;
   logic            [    HOLD_W-1:0] model_hold_state;
   logic                             model_final;
@@ -167,18 +173,20 @@ module lb_tb_stim;
   longint unsigned                  cycles;
   int unsigned                      si_compares;
   int unsigned                      weighted_compares;
-  longint unsigned                  code_samples           [    NUM_CODES];
-  longint unsigned                  code_ones              [    NUM_CODES];
-  longint unsigned                  hold_samples           [NUM_DENSITIES];
-  longint unsigned                  hold_ones              [NUM_DENSITIES];
+  longint unsigned                  code_samples            [    NUM_CODES];
+  longint unsigned                  code_ones               [    NUM_CODES];
+  longint unsigned                  hold_samples            [NUM_DENSITIES];
+  longint unsigned                  hold_ones               [NUM_DENSITIES];
   int unsigned                      cover_reseed_switch;
   int unsigned                      cover_held_first_shift;
   int unsigned                      cover_held_first_load;
   int unsigned                      cover_partial_enable;
   int unsigned                      cover_final_load;
-  int unsigned                      cover_stop             [       stop_e];
+  int unsigned                      cover_compressed_shifts;
+  int unsigned                      cover_compressed_final;
+  int unsigned                      cover_stop              [       stop_e];
   int unsigned                      mid_density;
-  int unsigned                      checked_densities      [            3];
+  int unsigned                      checked_densities       [            3];
 
   function automatic void fail(string message);
     errors++;
@@ -249,18 +257,21 @@ module lb_tb_stim;
   task automatic drive(run_plan run, strobe_t strobe);
     int unsigned total;
     int unsigned p;
-    total       = run.patterns * run.intervals;
-    p           = strobe.pattern;
-    run_start   = strobe.run_start;
-    prep        = strobe.prep;
-    advance     = strobe.advance;
-    shift_load  = strobe.shift_load;
-    so_release  = strobe.so_release;
-    so_engage   = strobe.so_engage;
-    unload_done = strobe.unload_done;
-    pat         = lb_pat_t'($urandom);
-    seed        = {$urandom, $urandom};
-    hold_seed   = HOLD_W'($urandom);
+    total        = run.patterns * run.intervals;
+    p            = strobe.pattern;
+    run_start    = strobe.run_start;
+    prep         = strobe.prep;
+    advance      = strobe.advance;
+    shift_load   = strobe.shift_load;
+    so_release   = strobe.so_release;
+    so_engage    = strobe.so_engage;
+    unload_done  = strobe.unload_done;
+    pat          = lb_pat_t'($urandom);
+    // The decompressor output changes freely and only counts at shift_load
+    decompressed = $urandom;
+    compressed   = run.compressed;
+    seed         = {$urandom, $urandom};
+    hold_seed    = HOLD_W'($urandom);
     // final_load is a level from the cycle after the final prep to the next start
     if (strobe.run_start) final_level = 1'b0;
     pat.final_load = final_level;
@@ -317,7 +328,12 @@ module lb_tb_stim;
     end
 
     if (strobe.shift_load) begin
-      if (model_final) begin
+      if (run.compressed) begin
+        // Every shift of a compressed run, the final unload too, takes the decompressor
+        next_si = decompressed;
+        cover_compressed_shifts++;
+        if (model_final) cover_compressed_final++;
+      end else if (model_final) begin
         next_si = '0;
       end else begin
         next_si = (expect_hold & expect_si) | (~expect_hold & expect_weighted);
@@ -592,6 +608,34 @@ module lb_tb_stim;
     run.density = 15;
     runs.push_back(run);
 
+    // Compressed runs, and weighted runs right after them
+    run = new("compressed");
+    run.shift_len  = 7;
+    run.shift_div  = 3;
+    run.patterns   = 3;
+    run.intervals  = 2;
+    run.density    = 15;
+    run.hold_enable = '1;
+    run.compressed = 1'b1;
+    runs.push_back(run);
+
+    run = new("after_compressed");
+    run.density = 15;
+    runs.push_back(run);
+
+    run            = new("compressed_kill_in_final");
+    run.shift_len  = 9;
+    run.shift_div  = 4;
+    run.compressed = 1'b1;
+    run.stop       = STOP_KILL_FINAL;
+    runs.push_back(run);
+
+    run = new("compressed_single_cell");
+    run.shift_len = 1;
+    run.shift_div = 16;
+    run.compressed = 1'b1;
+    runs.push_back(run);
+
     run = new("abandoned");
     run.stop = STOP_ABANDON;
     runs.push_back(run);
@@ -628,6 +672,7 @@ module lb_tb_stim;
       end while (run.run_length.sum() == 0);
       run.density = $urandom_range(NUM_DENSITIES - 1, 0);
       run.stop    = ($urandom_range(3, 0) == 0) ? stop_e'($urandom_range(6, 1)) : STOP_NONE;
+      run.compressed = ($urandom_range(2, 0) == 0);
       runs.push_back(run);
     end
   endfunction
@@ -675,6 +720,8 @@ module lb_tb_stim;
     rst_n = 1'b0;
     idle_cycles(0);
     pat = '0;
+    compressed = 1'b0;
+    decompressed = '0;
     seed = '0;
     hold_seed = '0;
     weight_plane = '0;
@@ -698,6 +745,10 @@ module lb_tb_stim;
     $display("covers: reseed with set switch %0d, held first shift %0d, held first load %0d,",
              cover_reseed_switch, cover_held_first_shift, cover_held_first_load);
     $display("        partial enable %0d, final loads %0d", cover_partial_enable, cover_final_load);
+    $display("        compressed shifts %0d, of them in the final unload %0d",
+             cover_compressed_shifts, cover_compressed_final);
+    if (cover_compressed_shifts == 0) fail("no compressed shift");
+    if (cover_compressed_final == 0) fail("no compressed shift in the final unload");
     if (cover_reseed_switch == 0) fail("no set switch on a reseed pattern");
     if (cover_held_first_shift == 0) fail("no held first shift against the previous load");
     if (cover_held_first_load == 0) fail("no held first shift of a run");

@@ -4,7 +4,7 @@ set -uo pipefail
 
 here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 root="$(cd "${here}/../../.." && pwd)"
-build="${root}/build/stim"
+build="${LB_BUILD_DIR:-${root}/build/stim}"
 mkdir -p "${build}"
 
 if ! verilator --binary --timing --assert -j 2 \
