@@ -1,0 +1,70 @@
+#!/usr/bin/env bash
+# Build the manufacturing testbench (once per variant) and run one test: run.sh TEST [plusargs]
+set -euo pipefail
+
+test=${1:?usage: run.sh TEST [plusargs]}
+shift
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+python=$root/build/venv/bin/python
+
+# Only jtag_start is built with POST at reset release
+case "$test" in
+  jtag_start) variant=post; defines=(+define+LB_MFG_POST) ;;
+  *) variant=nopost; defines=() ;;
+esac
+build=$root/build/mfg/$variant
+mkdir -p "$build"
+
+# The CUT's 8,000 flops build much faster at -O1 than at Verilator's default
+(
+  flock 9
+  verilator --binary --timing --assert -j 2 --build-jobs 2 --no-sched-zero-delay \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+    -Wno-fatal -Wno-lint -Wno-style \
+    --timescale 1ns/10ps --top-module lb_mfg_tb_top \
+    -Mdir "$build" -o lb_mfg_tb \
+    +incdir+dv/mfg "${defines[@]}" \
+    -f rtl/lb_mfg.f -f dv/cut/lb_tb_cut.f -f dv/mfg/lb_mfg_tb.f \
+    rtl/lb_lint.vlt > "$build/build.log" 2>&1 || { tail -40 "$build/build.log"; echo FAIL; exit 1; }
+) 9> "$build.lock"
+
+# A compressed test first writes what it needs from the encoder, which writes the channel
+# data and care bits that the test then reads
+log=$build/$test.log
+request=$build/$test.request
+patterns=$build/$test.patterns
+rm -f "$request" "$patterns"
+if ! "$build/lb_mfg_tb" +TEST="$test" +cube_request="$request" "$@" > "$build/$test.request.log" 2>&1; then
+  cat "$build/$test.request.log"
+  echo FAIL
+  exit 1
+fi
+pattern_args=()
+if grep -q '^run ' "$request"; then
+  if [[ ! -x "$python" ]]; then
+    echo "no Python with galois at $python (make venv)"
+    echo FAIL
+    exit 1
+  fi
+  if ! "$python" dv/mfg/lb_mfg_encode.py "$request" "$patterns"; then
+    echo FAIL
+    exit 1
+  fi
+  pattern_args=(+patterns="$patterns")
+fi
+
+# The wall-clock time goes before a repeat of the result, so the last line is PASS or FAIL
+start=$(date +%s.%N)
+set +e
+"$build/lb_mfg_tb" +TEST="$test" "${pattern_args[@]}" "$@" 2>&1 | tee "$log"
+status=${PIPESTATUS[0]}
+set -e
+end=$(date +%s.%N)
+echo "wall-clock $(echo "$end - $start" | bc) s"
+if [[ $status -eq 0 && "$(tail -n 1 "$log")" == "PASS" ]]; then
+  echo "PASS"
+  exit 0
+fi
+echo "FAIL"
+exit 1
