@@ -6,6 +6,8 @@ dv/tb/lb_tb_clock.sv
 dv/tb/lb_tb_apb_bfm.sv
 dv/tb/lb_tb_pmu.sv
 dv/tb/lb_tb_checks.sv
+dv/tb/lb_tb_timing_checks.sv
 dv/tb/lb_tb_top.sv
 +incdir+dv/netlist
++incdir+dv/toggle
 dv/netlist/lb_tb_pattern_log.sv

@@ -13,7 +13,8 @@ module lb_tb_checks
     input logic                     iso_active,
     input logic        [STIM_W-1:0] stim_in,
     input logic        [STIM_W-1:0] stim_out,
-    input int unsigned              window_pulses
+    input int unsigned              window_pulses,
+    input logic                     pmu_req = 1'b0
 );
 
   int unsigned failures = 0;
@@ -68,6 +69,35 @@ module lb_tb_checks
   else
     fail($sformatf(
          "isolation off with test mode %b and CUT reset %b", cut_req.test_mode, cut_req.rst_n));
+
+  // From the grant (isolation on with the request high) until the CUT leaves its re-reset,
+  // once per request. A testbench that leaves pmu_req open does without this check.
+  logic guarded;
+  logic guard_reset_seen;
+  logic guard_spent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guarded <= 1'b0;
+      guard_reset_seen <= 1'b0;
+      guard_spent <= 1'b0;
+    end else if (guarded && guard_reset_seen && cut_req.rst_n) begin
+      guarded <= 1'b0;
+      guard_reset_seen <= 1'b0;
+      guard_spent <= pmu_req;
+    end else if (guarded) begin
+      guard_reset_seen <= guard_reset_seen || !cut_req.rst_n;
+    end else if (guard_spent) begin
+      guard_spent <= pmu_req;
+    end else begin
+      guarded <= pmu_req && iso_active;
+    end
+  end
+
+  safe_until_rereset :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+    guarded |-> iso_active && stim_out == STIM_SAFE)
+  else fail($sformatf("stim_out %h, isolation %0b before the CUT re-reset", stim_out, iso_active));
 
   stim_clamp :
   assert property (@(posedge clk) disable iff (!enable)

@@ -17,6 +17,9 @@ module lb_tb_pmu (
   int unsigned     abort_hold_max = 10;
   bit              grant_enable = 1'b1;
 
+  // A test that sets manual drives both pins itself with drive_grant and drive_abort
+  bit              manual = 1'b0;
+
   // An abort asked for by a test, counted from the first edge that sees the grant
   bit              abort_request;
   longint unsigned abort_after;
@@ -52,13 +55,29 @@ module lb_tb_pmu (
     aborts++;
   endtask
 
+  task automatic drive_grant(logic level);
+    pmu_gnt = level;
+    if (level) begin
+      grant_edge = edge_count + 1;
+      grants++;
+    end
+  endtask
+
+  task automatic drive_abort(logic level);
+    pmu_abort = level;
+    if (level) begin
+      abort_edge = edge_count + 1;
+      aborts++;
+    end
+  endtask
+
   // Request, grant and release
   initial begin
     forever begin
-      @(posedge clk iff pmu_req);
+      @(posedge clk iff pmu_req && !manual);
       fork
         begin
-          if (grant_enable) begin
+          if (grant_enable && !manual) begin
             wait_cycles($urandom_range(grant_min, grant_max));
             settle();
             pmu_gnt = 1'b1;
@@ -78,8 +97,10 @@ module lb_tb_pmu (
       if (pmu_abort) wait_cycles($urandom_range(abort_hold_min, abort_hold_max));
       wait_cycles($urandom_range(release_min, release_max));
       settle();
-      pmu_gnt   = 1'b0;
-      pmu_abort = 1'b0;
+      if (!manual) begin
+        pmu_gnt   = 1'b0;
+        pmu_abort = 1'b0;
+      end
     end
   end
 

@@ -37,6 +37,7 @@ package lb_tb_sb_pkg;
     bit                       pass;
     bit                       fail;
     bit                       aborted;
+    bit                       timeout;
     logic [NUM_INTERVALS-1:0] fail_map;
     lb_src_e                  source;
     longint unsigned          cycle0;
@@ -76,6 +77,9 @@ package lb_tb_sb_pkg;
     bit irq_enable;
     bit idle_known;
 
+    // A test that checks a case on its own pauses the scoreboard and sets its state after
+    bit paused;
+
     // Current run
     local lb_prog_t prog;
     local lb_src_e source;
@@ -112,6 +116,7 @@ package lb_tb_sb_pkg;
       lock = 1'b0;
       irq_enable = 1'b0;
       idle_known = 1'b0;
+      paused = 1'b0;
       runs = 0;
       last = '0;
       clear_result();
@@ -122,6 +127,7 @@ package lb_tb_sb_pkg;
       result.pass = 1'b0;
       result.fail = 1'b0;
       result.aborted = 1'b0;
+      result.timeout = 1'b0;
       result.fail_map = '0;
       result.source = SRC_POST;
       result.cycle0 = 0;
@@ -159,6 +165,11 @@ package lb_tb_sb_pkg;
       return state != SB_IDLE;
     endfunction
 
+    // Program of the run armed last
+    function lb_prog_t armed_program();
+      return prog;
+    endfunction
+
     // Reset of the clk domain
     local function void reset_seen(longint unsigned cycle, lb_tb_obs_t obs);
       check(
@@ -185,6 +196,11 @@ package lb_tb_sb_pkg;
 
     // One cycle, sampled at its falling edge
     function void sample (longint unsigned cycle, lb_tb_obs_t obs);
+      if (paused) begin
+        so_last = obs.so;
+        last = obs;
+        return;
+      end
       if (!obs.rst_n) begin
         reset_seen(cycle, obs);
         last = obs;
@@ -371,6 +387,12 @@ package lb_tb_sb_pkg;
       safe = !obs.cut.test_mode && !obs.cut.se && !obs.cut.clk_en_core && !obs.cut.clk_en_half &&
              !obs.cut.rst_n && obs.iso_active;
       if (obs.sig_valid) check_signatures(cycle, t, obs);
+
+      // An abort pulse can end before the kill reaches the outputs
+      if (!abort_low_seen && !obs.pmu_abort) begin
+        abort_low_seen = 1'b1;
+        abort_low_edge = cycle + 1;
+      end
       if (!killed) begin
         if (safe) begin
           killed = 1'b1;
@@ -425,7 +447,7 @@ package lb_tb_sb_pkg;
         result.done = 1'b1;
         result.aborted = 1'b1;
         result.fail_map = run.fail_map;
-        result.fail = 1'b0;
+        result.fail = run.fail_map != '0;
         result.pass = 1'b0;
         result.length = t;
         idle_known = 1'b1;
@@ -442,6 +464,7 @@ package lb_tb_sb_pkg;
       status.pass = result.pass;
       status.fail = result.fail;
       status.aborted = result.aborted;
+      status.timeout = result.timeout;
       status.lock = lock;
       status.missed_tick = missed_tick;
       status.source = result.source;

@@ -105,7 +105,34 @@ module lb_tb_top;
       .iso_active   (iso_active),
       .stim_in      (stim_in),
       .stim_out     (stim_out),
-      .window_pulses(window_pulses)
+      .window_pulses(window_pulses),
+      .pmu_req      (pmu_req)
+  );
+
+  // Shift and capture timing against the program of the run
+  lb_prog_t timing_prog;
+  logic     timing_active;
+
+  initial begin
+    timing_prog = '0;
+    timing_active = 1'b0;
+  end
+
+  always @(negedge clk) begin
+    if (sb != null) begin
+      timing_prog = sb.armed_program();
+      timing_active = reset_applied && sb.state == SB_RUN;
+    end
+  end
+
+  lb_tb_timing_checks u_timing (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (timing_active),
+      .kill      (pmu_abort || !pmu_gnt),
+      .cut_req   (cut_req),
+      .half_phase(half_phase),
+      .prog      (timing_prog)
   );
 
   // Monitor: every cycle at its falling edge, into the scoreboard
@@ -143,6 +170,18 @@ module lb_tb_top;
   `include "abort_run.svh"
   `include "config_check.svh"
   `include "reset_run.svh"
+  `include "timing_range.svh"
+  `include "random_range.svh"
+  `include "hold_range.svh"
+  `include "corners.svh"
+  `include "toggles.svh"
+  `include "abort_sweep.svh"
+  `include "pmu_cases.svh"
+  `include "lock_cases.svh"
+  `include "post_retry.svh"
+  `include "start_collisions.svh"
+  `include "reset_cases.svh"
+  `include "netlist_run.svh"
 
   initial begin
     string name;
@@ -159,6 +198,18 @@ module lb_tb_top;
       "abort_run": abort_run();
       "config_check": config_check();
       "reset_run": reset_run();
+      "timing_range", "timing_range_short": timing_range();
+      "random_range", "random_range_short": random_range();
+      "hold_range": hold_range();
+      "corners": corners();
+      "toggles": toggles();
+      "abort_sweep": abort_sweep();
+      "pmu_cases": pmu_cases();
+      "lock_cases", "lock_cases_refused": lock_cases();
+      "post_retry": post_retry();
+      "start_collisions", "start_collisions_post": start_collisions();
+      "reset_cases", "reset_cases_post": reset_cases();
+      "netlist_run": netlist_run();
       default: begin
         sb.error(edge_count, $sformatf("unknown test %s", name));
       end

@@ -7,12 +7,17 @@ shift
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 
-# POST runs at reset release only in the post_default build
+# POST runs at reset release only in the post build (post_default, post_retry and tests
+# named *_post). Tests named *_short run on a build that declares every chain one cell
+# long, so that L = 1 passes the check, and tests named *_refused on a build whose POST
+# program fails its check.
 case "$test" in
-  post_default) variant=post; defines=() ;;
+  post_default | post_retry | *_post) variant=post; defines=() ;;
+  *_refused) variant=refused; defines=(+define+LB_TB_POST_REFUSED) ;;
+  *_short) variant=short; defines=(+define+LB_TB_NO_POST +define+LB_TB_SHORT_CHAINS) ;;
   *) variant=field; defines=(+define+LB_TB_NO_POST) ;;
 esac
-build=$root/build/tb/$variant
+build=${LB_TB_BUILD:-$root/build/tb}/$variant
 mkdir -p "$build"
 
 # Verilator skips the build when no input has changed

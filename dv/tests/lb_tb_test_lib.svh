@@ -17,9 +17,9 @@
   // End of every test: the last line is PASS or FAIL
   task automatic finish_test();
     int unsigned failures;
-    failures = sb.errors + u_checks.failures + u_apb.wait_errors;
+    failures = sb.errors + u_checks.failures + u_timing.failures + u_apb.wait_errors;
     $display("%0d cycles, %0d checks, %0d scoreboard errors, %0d assertion failures",
-             edge_count, sb.checks, sb.errors, u_checks.failures);
+             edge_count, sb.checks, sb.errors, u_checks.failures + u_timing.failures);
     if (failures == 0) begin
       $display("PASS");
       exit(0);
@@ -252,4 +252,244 @@
              $sformatf("isolation released in cycle %0d, CUT reset in %0d", iso_release,
                        cut_release));
     sb.idle_known = 1'b1;
+  endtask
+
+  // Trace of the outputs in every cycle, and of the PMU pins at every rising edge, so that a
+  // test can check a case against the specification after it has run
+  localparam int unsigned TRACE_DEPTH = 1 << 18;
+
+  localparam int unsigned ST_BUSY = 0;
+  localparam int unsigned ST_DONE = 1;
+  localparam int unsigned ST_PASS = 2;
+  localparam int unsigned ST_FAIL = 3;
+  localparam int unsigned ST_ABORTED = 4;
+  localparam int unsigned ST_TIMEOUT = 5;
+  localparam int unsigned ST_LOCK = 6;
+  localparam int unsigned ST_MISSED_TICK = 7;
+  localparam int unsigned ST_POST_PENDING = 8;
+
+  typedef struct packed {
+    logic     rst_n;
+    cut_req_t cut;
+    logic     pmu_req;
+    logic     iso_active;
+    logic     fail_lock;
+    logic     irq;
+    logic     pready;
+    logic     sig_valid;
+    logic     stim_safe;
+    logic     stim_through;
+  } lb_tb_trace_t;
+
+  typedef enum int {
+    TR_REQ,
+    TR_ISO,
+    TR_TEST_MODE,
+    TR_CUT_RST,
+    TR_IRQ,
+    TR_LOCK,
+    TR_KILLED,
+    TR_SIG,
+    TR_GNT,
+    TR_ABORT
+  } lb_tb_trace_sig_e;
+
+  lb_tb_trace_t    trace_ring[TRACE_DEPTH];
+  logic [1:0]      pin_ring[TRACE_DEPTH];
+  longint unsigned trace_last = 0;
+
+  function automatic lb_tb_trace_t trace_now();
+    lb_tb_trace_t entry;
+    entry.rst_n = rst_n;
+    entry.cut = cut_req;
+    entry.pmu_req = pmu_req;
+    entry.iso_active = iso_active;
+    entry.fail_lock = fail_lock;
+    entry.irq = irq;
+    entry.pready = apb_rsp.pready;
+    entry.sig_valid = dut.u_core.sig_valid;
+    entry.stim_safe = stim_out == CFG.stim_safe[STIM_W-1:0];
+    entry.stim_through = stim_out == stim_in;
+    return entry;
+  endfunction
+
+  always @(negedge clk) begin
+    trace_ring[edge_count%TRACE_DEPTH] = trace_now();
+    trace_last = edge_count;
+  end
+
+  always @(posedge clk) pin_ring[edge_count%TRACE_DEPTH] = {pmu_gnt, pmu_abort};
+
+  function automatic lb_tb_trace_t trace_at(longint unsigned cycle);
+    return trace_ring[cycle%TRACE_DEPTH];
+  endfunction
+
+  // Outputs killed: no clock or scan enable, no test mode, CUT in reset and isolated
+  function automatic bit killed_outputs(lb_tb_trace_t entry);
+    return !entry.cut.test_mode && !entry.cut.se && !entry.cut.clk_en_core &&
+           !entry.cut.clk_en_half && !entry.cut.rst_n && entry.iso_active;
+  endfunction
+
+  function automatic bit trace_bit(lb_tb_trace_t entry, logic [1:0] pins, lb_tb_trace_sig_e name);
+    case (name)
+      TR_REQ: return entry.pmu_req;
+      TR_ISO: return entry.iso_active;
+      TR_TEST_MODE: return entry.cut.test_mode;
+      TR_CUT_RST: return entry.cut.rst_n;
+      TR_IRQ: return entry.irq;
+      TR_LOCK: return entry.fail_lock;
+      TR_KILLED: return killed_outputs(entry);
+      TR_SIG: return entry.sig_valid;
+      TR_GNT: return pins[1];
+      default: return pins[0];
+    endcase
+  endfunction
+
+  // First cycle in [from, to] with the signal at level, or -1. The pins are the values seen
+  // at the rising edge that begins the cycle.
+  function automatic longint trace_find(lb_tb_trace_sig_e name, bit level, longint unsigned from,
+                                        longint unsigned to);
+    for (longint unsigned c = from; c <= to; c++) begin
+      if (c > trace_last) return -1;
+      if (trace_bit(trace_at(c), pin_ring[c%TRACE_DEPTH], name) == level) return longint'(c);
+    end
+    return -1;
+  endfunction
+
+  // Wait, at falling edges, until the signal has the level; the cycle is returned. The trace
+  // entry of that cycle is written here too, because the monitor may not have run yet.
+  task automatic wait_level(lb_tb_trace_sig_e name, bit level, longint unsigned limit,
+                            output longint unsigned cycle);
+    longint unsigned start;
+    start = edge_count;
+    forever begin
+      @(negedge clk);
+      trace_ring[edge_count%TRACE_DEPTH] = trace_now();
+      trace_last = edge_count;
+      if (trace_bit(trace_now(), {pmu_gnt, pmu_abort}, name) == level) break;
+      if (edge_count > start + limit) begin
+        sb.error(edge_count, $sformatf("signal %s not %0b within %0d cycles", name.name(), level,
+                                       limit));
+        break;
+      end
+    end
+    cycle = edge_count;
+  endtask
+
+  // Return just after rising edge cycle, which must lie ahead
+  task automatic until_edge(longint unsigned cycle);
+    if (edge_count >= cycle) begin
+      sb.error(edge_count, $sformatf("edge %0d is already past", cycle));
+      return;
+    end
+    while (edge_count < cycle) @(posedge clk);
+  endtask
+
+  // Drive a PMU pin inside cycle, offset after its rising edge (below one period), so that
+  // edge cycle + 1 is the first to see it
+  task automatic drive_pin(longint unsigned cycle, realtime offset, bit grant, logic level);
+    until_edge(cycle);
+    #(offset);
+    if (grant) u_pmu.drive_grant(level);
+    else u_pmu.drive_abort(level);
+  endtask
+
+  // An offset that keeps a pin change before the falling edge, where the monitor samples
+  function automatic realtime early_offset();
+    return 0.2ns + 0.1ns * real'($urandom_range(0, 6));
+  endfunction
+
+  task automatic read_reg(logic [APB_ADDR_W-1:0] addr, output logic [31:0] data,
+                          output logic slverr);
+    u_apb.transfer(1'b0, addr, '0, '0, data, slverr);
+  endtask
+
+  // STATUS against expected bits, compared where mask is set
+  task automatic expect_status(logic [31:0] expected, logic [31:0] mask, string what);
+    logic [31:0] data;
+    logic slverr;
+    read_reg(ADDR_STATUS, data, slverr);
+    sb.check(!slverr && (data & mask) == (expected & mask), edge_count,
+             $sformatf("%s: STATUS %h, expected %h under mask %h", what, data, expected, mask));
+  endtask
+
+  // Start over APB and check the case without the scoreboard
+  task automatic start_apb_unscored();
+    start_apb();
+    sb.paused = 1'b1;
+  endtask
+
+  // Hand the state after a case checked by the test back to the scoreboard
+  task automatic resume_scoreboard(bit aborted, bit timeout, logic [NUM_INTERVALS-1:0] fail_map,
+                                   bit pass, bit lock, lb_src_e source);
+    sb.state = SB_IDLE;
+    sb.result.done = 1'b1;
+    sb.result.aborted = aborted;
+    sb.result.timeout = timeout;
+    sb.result.fail_map = fail_map;
+    sb.result.fail = fail_map != '0;
+    sb.result.pass = pass;
+    sb.result.source = source;
+    sb.lock = lock;
+    sb.idle_known = 1'b1;
+    sb.paused = 1'b0;
+    busy_expected = 1'b0;
+    done_expected = 1'b1;
+    post_pending_expected = 1'b0;
+    err_expected = ERR_NONE;
+  endtask
+
+  // A short legal program on the CUT: L = the longest chain, two-pulse windows
+  function automatic lb_prog_t short_program(int unsigned patterns, int unsigned intervals,
+                                             int unsigned divide);
+    lb_prog_t prog;
+    int unsigned longest;
+    longest = 0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (int'(CFG.chain_length[c]) > longest) longest = int'(CFG.chain_length[c]);
+    end
+    prog = CFG.post;
+    prog.shift_len = LEN_W'(longest);
+    prog.shift_div = DIV_W'(divide);
+    prog.core_pulses = 2'd1;
+    prog.half_pulses = 2'd1;
+    prog.window = WINDOW_W'(window_min(prog) + (divide == 2 ? window_min(prog) % 2 : 0));
+    prog.patterns = PATTERN_W'(patterns);
+    prog.intervals = 4'(intervals);
+    prog.rereset = 8'd5;
+    prog.iso_hold = 8'd7;
+    prog.grant_timeout = '0;
+    return prog;
+  endfunction
+
+  // Run a program once with the PMU model to learn its signatures, then once more with them as
+  // goldens, so that it passes and no lock is left
+  task automatic learn_goldens(inout lb_prog_t prog);
+    bit manual;
+    manual = u_pmu.manual;
+    u_pmu.manual = 1'b0;
+    run_program(prog);
+    for (int k = 0; k < int'(prog.intervals); k++) prog.golden[k] = sb.signatures[k];
+    run_program(prog);
+    sb.check(sb.result.pass && !fail_lock, edge_count, "run with learned goldens did not pass");
+
+    // The model releases its pins within 12 cycles of the request's fall
+    wait_cycles(16);
+    u_pmu.manual = manual;
+  endtask
+
+  // Manual PMU: wait for the request, grant it after delay cycles, and return both cycles
+  task automatic grant_request(int unsigned delay, output longint unsigned request,
+                               output longint unsigned grant_edge);
+    wait_level(TR_REQ, 1'b1, 4000, request);
+    drive_pin(request + delay, early_offset(), 1'b1, 1'b1);
+    grant_edge = request + delay + 1;
+  endtask
+
+  // Manual PMU: after the request falls, drop both pins after delay cycles
+  task automatic release_pins(int unsigned delay);
+    longint unsigned fall;
+    wait_level(TR_REQ, 1'b0, watchdog_limit, fall);
+    drive_pin(fall + 1 + delay, early_offset(), 1'b1, 1'b0);
+    u_pmu.drive_abort(1'b0);
   endtask
