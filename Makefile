@@ -11,7 +11,7 @@ HOST_PY  ?= python3
 GALOIS   := galois==0.4.12
 
 # Shipped builds, each with its top module and rtl/<build>.f
-BUILDS   := lb_field
+BUILDS   := lb_field lb_mfg
 
 RTL_SV   := $(sort $(wildcard rtl/*.sv))
 
@@ -21,8 +21,8 @@ SLANG_LINT     := slang -Werror --quiet
 export PIP_CACHE_DIR := $(abspath $(BUILD)/pip-cache)
 export CCACHE_DIR    ?= $(abspath $(BUILD)/ccache)
 
-.PHONY: all lint elab test const venv mutants mutants-draw format-check clean synth \
-	print-builds $(addprefix lint-,$(BUILDS))
+.PHONY: all lint elab test const venv mutants mutants-draw format-check clean synth golden \
+	print-builds $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -56,11 +56,16 @@ filelist-check:
 	done; \
 	exit $$missing
 
-# Yosys reads the whole field build and the checker reads its log
-elab:
+# Yosys reads each whole build and the checker reads its log. Each build has
+# exactly one latch, that of the datapath clock gate.
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/lb_field.log -s syn/elab.ys > /dev/null
-	$(HOST_PY) scripts/check_elab.py $(BUILD)/elab/lb_field.log
+	yosys -q -l $(BUILD)/elab/$*.log \
+	  -p "read_slang -D SYNTHESIS --top $* -f rtl/$*.f; hierarchy -check -top $*; script syn/elab.ys" \
+	  > /dev/null
+	$(HOST_PY) scripts/check_elab.py $(BUILD)/elab/$*.log $* 1
 
 # OpenROAD flow synthesis of the field build on ASAP7 and its timing report
 FLOW_HOME  ?= /opt/orfs/flow
@@ -76,6 +81,10 @@ synth:
 test: venv
 	$(HOST_PY) scripts/run_tests.py $(TESTS)
 
+# POST golden signatures from the reference model, written only by a clean run
+golden:
+	dv/tb/run.sh post_default +write_golden=dv/tests/cases/post_golden.svh
+
 const: venv
 	$(PYTHON) scripts/gen_const.py
 
@@ -84,6 +93,47 @@ mutants:
 
 mutants-draw:
 	$(HOST_PY) scripts/mutants.py draw
+
+# Gate netlist of the testbench CUT, and the checks that simulate it in kyupy
+NETLIST_DIR := $(BUILD)/netlist
+NETLIST     := $(NETLIST_DIR)/lb_tb_cut.v
+CUT_SV      := $(sort $(wildcard dv/cut/*.sv))
+
+.PHONY: netlist netlist-check xreach
+
+netlist: $(NETLIST_DIR)/lb_tb_cut.pkl
+
+$(NETLIST): dv/netlist/lb_tb_cut_synth.ys dv/cut/lb_tb_cut.f $(CUT_SV) rtl/lb_pkg.sv
+	@mkdir -p $(NETLIST_DIR)
+	yosys -q -l $(NETLIST_DIR)/lb_tb_cut.log -p "script dv/netlist/lb_tb_cut_synth.ys; \
+	  tee -q -o $(NETLIST_DIR)/lb_tb_cut.stat stat; write_verilog -noattr -noexpr $@.tmp" > /dev/null
+	mv $@.tmp $@
+	@awk '/\$$_DFF/ {flops += $$1; next} /\$$_/ {gates += $$1} \
+	  END {print "yosys: " flops " flops, " gates " gates"}' $(NETLIST_DIR)/lb_tb_cut.stat
+
+$(NETLIST_DIR)/lb_tb_cut.pkl: $(NETLIST) dv/netlist/cut_sim.py
+	rm -f $@
+	$(PYTHON) dv/netlist/cut_sim.py $(NETLIST)
+
+# The full POST program (4,096 patterns) and the mixed run, each against the netlist
+netlist-check: netlist
+	PYTHON=$(PYTHON) bash dv/netlist/run.sh default
+	PYTHON=$(PYTHON) bash dv/netlist/run.sh mixed
+
+xreach: netlist
+	$(PYTHON) dv/netlist/xreach.py
+
+# Stuck-at and transition fault coverage of the CUT netlist on logged patterns, outside make test
+.PHONY: coverage
+coverage: netlist
+	PYTHON=$(PYTHON) bash dv/fault/run.sh weighted
+	PYTHON=$(PYTHON) bash dv/fault/run.sh uniform
+	PYTHON=$(PYTHON) bash dv/fault/run.sh hold
+
+# CUT flop toggles per shift edge with holding off and on, outside make test
+.PHONY: toggles
+toggles:
+	bash dv/toggle/run.sh
 
 format-check:
 	@status=0; \

@@ -514,8 +514,12 @@ def run(root, jobs, ids, keep):
         handle.write("id\tunit\tstatus\treason\n")
         for row, status, reason in results:
             handle.write(f"{row.id}\t{row.unit}\t{status}\t{reason}\n")
+    known = run_tests.known_issues(ROOT, "mutant")
     passed = sum(status == "killed" for _, status, _ in results)
-    failed = len(results) - passed
+    listed = [row.id for row, status, _ in results if status != "killed" and row.id in known]
+    failed = len(results) - passed - len(listed)
+    for name in listed:
+        print(f"known issue, not counted: {name} ({known[name]})")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

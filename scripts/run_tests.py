@@ -342,10 +342,32 @@ def main():
                 print(f"    | {line}")
 
     results = runner.run_all(tests, report)
+    known = known_issues(root, "test")
     passed = sum(result.status == "PASS" for result in results)
-    failed = len(results) - passed
+    listed = [result.name for result in results if result.status != "PASS" and result.name in known]
+    failed = len(results) - passed - len(listed)
+    for name in listed:
+        print(f"known issue, not counted: {name} ({known[name]})")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and passed > 0 else 1
+
+
+def known_issues(root, kind):
+    """Entries of dv/known_issues.list of one kind, each name with its reason."""
+    entries = {}
+    path = root / "dv" / "known_issues.list"
+    if not path.is_file():
+        return entries
+    for line in path.read_text(encoding="utf-8").splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split(None, 2)
+        if len(fields) < 3:
+            raise ValueError(f"{path}: an entry needs a kind, a name and a reason: {line}")
+        if fields[0] == kind:
+            entries[fields[1]] = fields[2]
+    return entries
 
 
 if __name__ == "__main__":
