@@ -8,9 +8,11 @@ not repeat it. Read that first.
 Units
 -----
 
-``lb_core`` holds every unit and is shared by both builds. ``lb_field`` ties
-off the manufacturing start. ``lb_mfg`` adds the TAP, the JTAG bridge, the
-decompressor, the compactor and the signature store.
+``lb_core`` holds every unit and is shared by both builds. A generate on
+``CFG.mfg`` adds the manufacturing parts: the TAP and JTAG bridge, the
+decompressor and the compactor, placed in ``lb_core``, and the MODE, COMP_MASK
+and signature registers inside ``lb_acc``. ``lb_field`` ties the manufacturing
+ports of ``lb_core`` off and ``lb_mfg`` brings them out.
 
 .. list-table::
    :header-rows: 1
@@ -37,6 +39,27 @@ decompressor, the compactor and the signature store.
        (``cut_req.si``) and the scan-output gate flop (``cut_req.so_gate``)
    * - lb_cmp
      - chain-output register, length and X masks, MISR, interval signatures
+
+The manufacturing parts belong to the access unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - module
+     - job
+   * - lb_tap
+     - IEEE 1149.1 state machine, instruction register, IDCODE, BYPASS, STATUS
+       and REGACC data registers, TDO on the falling edge of ``tck``
+   * - lb_jtag_bridge
+     - four-phase handshake of one register access between ``tck`` and
+       ``clk``, the abandon report after a ``clk``-domain reset
+   * - lb_decomp
+     - 32-bit ring fed by the four channel inputs and its phase shifter to the
+       chain inputs
+   * - lb_compact
+     - chain-output samples through the compactor mask into four registered
+       channel outputs
 
 Wrappers: ``lb_sync`` (two-flop synchronizer), ``lb_rst_sync`` (asynchronous
 assert, synchronous release), ``lb_iso_cell`` (output clamp) and
@@ -81,6 +104,10 @@ s).
    * - ``unload_done``
      - X0 − 1
      - lb_pwr starts the exit, lb_hold clears ``si`` and ``so_gate``
+   * - ``chan_strobe`` (compressed)
+     - Tj − 2 of every period, and X0 − 2
+     - the tester's channel inputs are sampled into the ring and ``chan_out``
+       is read, an output of ``lb_occ`` that leaves the block directly
 
 For load 0, ``prep`` is in cycle 21, ``advance`` in 22 and ``shift_load`` in 23.
 The PRPG is loaded with the seed at edge T0 − 2, the weighting register takes
@@ -139,3 +166,27 @@ Clock gating
 ``run_active`` from ``lb_seq``. ``run_active`` rises when a start is accepted
 and falls when DONE is set, so the gate is open well before ``run_start`` and
 until after the exit has cleared ``si`` and ``so_gate``.
+
+Compressed mode
+---------------
+
+In compressed mode ``lb_occ`` starts every load with P_INIT = 8 fill periods
+with no shift edge, and raises ``chan_strobe`` in place of ``advance`` in every
+period. ``lb_decomp`` clears its ring at ``prep`` and steps it at each strobe,
+and ``lb_hold`` takes its phase-shifter output instead of the weighted bits,
+with no holding. ``lb_cmp`` exports each length-masked sample to
+``lb_compact`` and keeps its MISR still. The PRPG and hold LFSR keep stepping,
+which costs a little power but keeps the weighted pipeline unchanged.
+
+Register access from JTAG
+-------------------------
+
+``lb_tap`` holds a REGACC payload in ``tck`` flops and raises a request that
+``lb_jtag_bridge`` passes through ``lb_sync`` to ``clk``. The ``clk`` side takes
+the payload when it sees the request, waits for a cycle without an APB access
+phase, performs the access on ``lb_acc``'s second port and raises the
+acknowledge, which crosses back. The request falls and then the acknowledge,
+so one access is in flight at a time, which is all a JTAG scan can issue. A
+``clk``-domain reset sets a flag that crosses to ``tck`` and turns the access
+in flight into an abandoned one, and the ``clk`` side then ignores the request
+until it has seen it low.

@@ -23,7 +23,7 @@ the rows marked R.
      - high
      - Before the grant is taken an abort only withdraws the request and is
        reported. The kill path is armed from the grant.
-     - ``pwr_unit`` (abort before grant), ``abort_before_grant``
+     - ``pwr`` (abort before the grant), ``pmu_cases``
    * - DR2
      - A run ends and a new start raises the request again within a few cycles.
        The PMU has not yet dropped the old grant, or an old abort is still high,
@@ -33,8 +33,8 @@ the rows marked R.
      - The request is raised only after the synchronized grant and abort have
        both been seen low, and that wait counts as busy. A grant that falls
        while the kill path is armed is an abort.
-     - ``pwr_unit`` (leftover grant and abort), ``apb_run`` (back-to-back runs
-       with a PMU model that holds the grant)
+     - ``pwr`` (leftover grant and abort), ``pmu_cases`` (stale levels after a
+       run, a reset and a timeout), ``apb_run`` (back-to-back runs)
    * - DR3
      - Interval 2 mismatches and the PMU aborts later in the run. Dropping the
        result lets the periodic retry run without a lock, and faulty logic
@@ -42,7 +42,7 @@ the rows marked R.
      - high
      - A mismatch is latched at its compare and raises the fail lock at once. A
        later abort ends the run failed and aborted, with isolation on.
-     - ``seq_unit`` (compare against kill), ``abort_after_fail``
+     - ``seq`` (compare against kill), ``lock_cases``
    * - DR4
      - In a failing run the exit waits for the isolation release before
        dropping the request, but the lock keeps isolation on, so the request
@@ -50,7 +50,7 @@ the rows marked R.
      - high
      - Under the lock the exit runs with isolation held. The request falls
        after the CUT release and the sequencer goes idle.
-     - ``failing_run``
+     - ``failing_run``, ``lock_cases``
    * - DR5
      - A failing run under the lock never reaches the event that ends T_exit,
        so the run length is not the formula's.
@@ -66,8 +66,9 @@ the rows marked R.
      - ``x_source_chains`` names every chain that can capture an X over 4 core
        and 4 half pulses, derived for the CUT model by X simulation, and every
        such chain must be masked in every interval before a start is accepted.
-     - ``cut_selftest`` (4-state X reach), ``seq_unit`` (unmasked X refused),
-       ``cmp_unit`` (no X into the MISR)
+     - ``xreach`` (X simulation of the CUT netlist), ``cut`` (4-state X
+       reach), ``corners`` and ``config_check`` (unmasked X refused),
+       ``xcheck`` (4-state run with 4 and 4 pulses, no X in the MISR)
    * - DR7
      - Chain 5 has 200 cells and L = 256. Unload samples 200 to 255 are bits of
        the next load, so GOLDEN[0] depends on SEED[1], and the final unload has
@@ -76,8 +77,9 @@ the rows marked R.
      - Static chain lengths in the configuration, samples beyond a chain's
        length are masked, and the chain inputs are zero during the final
        unload.
-     - ``cmp_unit`` (length masks), ``post_default`` (signatures against the
-       reference model on unequal chains)
+     - ``cmp`` (length masks), ``post_default`` (signatures against the
+       reference model on unequal chains), ``netlist_sig_default`` and
+       ``netlist_sig_mixed`` (signatures against the gate netlist)
    * - DR8
      - A JTAG register write has crossed to ``clk`` and ``rst_n`` pulses. The
        request is still high at reset release, and the write is performed after
@@ -86,7 +88,7 @@ the rows marked R.
      - After a ``clk``-domain reset the bridge waits for the request to go low
        before it accepts one, and a reset event crosses to ``tck`` so that the
        TAP reports the access as abandoned.
-     - Manufacturing build, not built yet (see the known issues)
+     - ``tap`` (reset at each handshake phase), ``regacc``
    * - DR9
      - An abort misses setup on the first edge, and the half enable may change
        only on half-rate edges, so it drops in cycle 5. Any extra register on
@@ -94,7 +96,7 @@ the rows marked R.
      - high
      - The synchronizer output feeds the output flops directly, and both
        enables drop whatever the half-rate phase.
-     - ``pwr_unit`` (bound swept over arrival time and phase)
+     - ``pwr`` (bound swept over arrival time and phase), ``abort_sweep``
    * - DR10
      - With random-like responses the toggle ratio is 62% at d = 12 and 53% at
        d = 15 against the 30% target, because holding quiets only the load
@@ -103,21 +105,22 @@ the rows marked R.
      - None in the architecture. The CUT model is built as a plausible
        controller before measuring, and the ratio is measured and a miss
        listed.
-     - Toggle measurement, not yet run (see the known issues)
+     - ``make toggles``: 27.6% of the hold-off figure at d = 12
    * - DR11
      - At d = 12 neighbouring bits of one chain differ with probability 0.125,
        so a decoder whose select register sits in consecutive cells almost
        never sees most codes.
      - medium
      - A per-chain hold enable lets chains with such structures be excluded.
-     - ``stim_unit`` (hold enable), coverage cost not yet measured
+     - ``stim`` (hold enable), ``make coverage`` (hold cost on a fault sample)
    * - DR12
      - Three stuck-at campaigns and one transition campaign on about 100,000
        faults take about 22 minutes, beyond the ten-minute CI tier.
      - medium
      - CI grades a fixed random sample with its confidence interval, and a
        separate make target grades the full lists.
-     - Netlist flow, not built yet (see the known issues)
+     - ``fault_grade`` and ``make coverage`` (samples). The full lists were
+       not graded (see the known issues)
    * - R1
      - The PMU aborts in mid-shift and holds ``pmu_abort`` until ``pmu_req``
        falls. If the exit waits for the abort to fall before dropping the
@@ -128,7 +131,7 @@ the rows marked R.
      - The abort is latched, the request falls once the CUT is safe, and the
        re-reset count starts when the abort is seen low. The PMU holds the
        abort until the request falls.
-     - ``pwr_unit`` (abort held until the request falls)
+     - ``pwr`` and ``abort_sweep`` (abort held until the request falls)
    * - R2
      - After a failing periodic run the lock keeps isolation on, the request
        falls and the PMU drops the grant. Treating a grant fall under
@@ -137,7 +140,7 @@ the rows marked R.
      - high
      - The kill path and the grant-fall check are armed from the grant until
        the request falls, not whenever isolation is on.
-     - ``pwr_unit`` (grant fall after the request), ``failing_run``
+     - ``pwr`` (grant fall after the request), ``lock_cases``
    * - R3
      - Scan enable rises at the end of a minimum window with D = 2, and the
        first shift edge follows within two cycles. Cells that still see scan
@@ -145,7 +148,7 @@ the rows marked R.
      - high
      - SE_SETTLE dead cycles between the rise of scan enable and the end of
        the window, counted in W_min, and before the first shift of a run.
-     - ``occ_unit`` (every cycle against the timing model)
+     - ``occ`` (every cycle against the timing model), ``timing_range``
    * - R4
      - A run is aborted in mid-load while a chain-input register holds 1. On
        the retry the first hold decision of that chain repeats the stale 1 and
@@ -153,7 +156,7 @@ the rows marked R.
      - high
      - The chain-input register is cleared in the entry of every run, so the
        previous bit of a run's first load is zero.
-     - ``stim_unit`` (kill then restart)
+     - ``stim`` (kill then restart), ``hold_range``
    * - R5
      - L = 200 on a CUT with 256-cell chains leaves 56 cells of functional
        state in the first capture, so the signature depends on what the
@@ -161,4 +164,4 @@ the rows marked R.
      - high
      - A start with L below the longest chain is refused with its own error
        code (SHORT_SHIFT).
-     - ``seq_unit`` (every error code)
+     - ``seq`` (every error code), ``config_check``

@@ -718,7 +718,7 @@ Added registers
      - bits [63:32] of the same
 
 Each SIG[k] is written when the signature of interval k is compared, and
-cleared when a run is accepted. MODE and COMP_MASK are locked while BUSY is set
+cleared when BUSY rises. MODE and COMP_MASK are locked while BUSY is set
 like every program register. In the field build these addresses are unmapped.
 
 TAP
@@ -755,15 +755,25 @@ The TAP is the IEEE 1149.1 state machine on ``tck`` and ``trst_n`` with a
      - 1
      - captures 0
 
-Data registers shift least significant bit first. The STATUS bits are each
-synchronized into ``tck`` on their own, so a capture can mix bits from two
-adjacent ``clk`` cycles.
+Data registers shift least significant bit first. The instruction and a
+REGACC update take effect at the rising edge of ``tck`` that leaves Update-IR
+or Update-DR. The STATUS bits are each synchronized into ``tck`` on their own,
+so a capture can mix bits from two adjacent ``clk`` cycles. STATUS bit 6 is set
+by a refused JTAG start and cleared by an accepted one or a reset of the
+``clk`` domain. Bit 7 is set when an access ends with RESULT 3 and cleared by a
+TAP reset.
 
 REGACC carries [31:0] DATA, [41:32] ADDR (``paddr[11:2]``), [42] WRITE and
 [44:43] RESULT. Update-DR starts one access with WRITE, ADDR and DATA, unless an
-access is still in flight, in which case the update is ignored. Capture-DR
-loads RESULT, the WRITE and ADDR of the last access, and its read data (or the
-written data for a write):
+access is still in flight, in which case the update is ignored. The RESULT
+bits shifted in are ignored. Capture-DR loads RESULT, the WRITE and ADDR of the
+last access, and its read data (zero while busy or when refused), or the
+written data for a write. After a TAP reset the register captures zero. Every
+DR scan passes Update-DR, so each REGACC scan returns the result of the access
+before it and starts the next one (a read of ID is a harmless last access).
+While ``clk`` runs at least ten times faster than ``tck``, the next scan
+captures the result when the TAP stays in Run-Test/Idle for two ``tck`` cycles
+after Update-DR before it moves to Select-DR-Scan.
 
 .. list-table::
    :header-rows: 1
@@ -785,12 +795,22 @@ written data for a write):
 An access crosses to ``clk`` by a four-phase handshake through ``lb_sync``
 flops. A JTAG write of CTRL with START set is a JTAG start, which ranks below
 POST and above APB. APB and JTAG accesses that meet in one ``clk`` cycle are
-served APB first, and the JTAG access completes in a later cycle. After a reset
-of the ``clk`` domain the ``clk`` side accepts no request until it has seen the
-request low, and the reset is reported to ``tck`` so that an access that was in
-flight captures RESULT 3 and is never performed. A reset of the TAP alone
-leaves an access that has already crossed to ``clk`` to complete, or drops one
-that has not, but never performs part of one.
+served APB first, and the JTAG access completes in a later cycle. A JTAG access
+is only served in a cycle without an APB access phase, so an APB start and a
+JTAG start never reach the start arbitration together: when they meet, the APB
+start is taken and the JTAG start is then refused (RESULT 2).
+
+After a reset of the ``clk`` domain the ``clk`` side accepts no request until it
+has seen the request low, and the reset is reported to ``tck`` so that an access
+that was in flight captures RESULT 3 and is never performed. The report is
+given once the ``clk`` domain is out of reset (the access reads as busy before),
+and a request raised during the reset is answered the same way. An access that was performed
+but whose result had not yet reached ``tck`` can capture RESULT 3 as well, and
+the reset has undone its effect. A reset of the TAP alone drops the request,
+which leaves an access that has already crossed to ``clk`` to complete, or drops
+one that has not, but never performs part of one. This relies on ``clk``
+running, because ``clk`` can still take a dropped request in its next two
+cycles, and a new access after a TAP reset needs an IR scan and a DR scan.
 
 Compressed scan
 ~~~~~~~~~~~~~~~
@@ -828,10 +848,19 @@ register takes, for chain c, the XOR of the three ring bits ``DECOMP_TAPS[c]``
 of the ring after that period's strobe. The chain inputs keep their value
 through the fill periods.
 
+The chain inputs follow the decompressor on every shift of every load, the
+final unload included, so a tester drives zero channel data there if it wants
+zeros shifted in. The MISR neither absorbs nor clears in compressed mode, no
+interval signature is produced, and a completed compressed run never clears
+the fail lock. The unmasked-X check of a compressed run uses COMP_MASK alone,
+and the zero-seed check still applies.
+
 The compactor XORs the chain-output register, masked by COMP_MASK and by the
 chain lengths, into four channels (chain c into channel c mod 4), and
 registers the result. At the strobe of period j ≥ P_INIT + 1, ``chan_out`` holds
 the compacted unload sample of period j − 1. At the strobe of period 0 it holds
-the last sample of the previous load, and at the extra strobe of the final
+the last sample of the previous load (in the first load of a run, whatever it
+held before, because the samples of load 0 come from the CUT's functional
+state), and at the extra strobe of the final
 unload the last sample of that unload. At the strobes of periods 1 to P_INIT it
 is zero.

@@ -174,4 +174,12 @@
 #define LB_WEIGHT_3_4 3u
 #define LB_WEIGHT_7_8 4u
 
+/* Manufacturing build only; unmapped in the field build */
+#define LB_MODE                  0x040u
+#define LB_MODE_COMPRESSED_SHIFT 0u
+#define LB_MODE_COMPRESSED_MASK  0x00000001u
+#define LB_COMP_MASK             0x044u
+#define LB_SIG_LO(k)             (0x300u + 8u * (uint32_t)(k))
+#define LB_SIG_HI(k)             (0x304u + 8u * (uint32_t)(k))
+
 #endif /* LB_REGS_H */

@@ -1,39 +1,122 @@
 # Lindsborg-LBIST
 
-Lindsborg-LBIST is a low-power at-speed logic BIST controller in SystemVerilog
-for the logic of an implantable neurostimulator chip. The interface is specified
-in `doc/interface.rst` and the units are described in `doc/design.rst`.
+Lindsborg-LBIST is a low-power at-speed logic BIST and scan-compression
+controller in SystemVerilog. It tests the logic of an implantable
+neurostimulator chip at every wake and on a periodic schedule, inside a power
+window that the PMU grants, with the stimulation outputs clamped to safe values
+from the grant until the CUT has been reset again.
+
+```
+            APB4           PMU req/gnt/abort          JTAG (lb_mfg)   tester channels (lb_mfg)
+              |                  |                         |                  |
+        +-----v------+     +-----v------+            +-----v------+     +-----v------+
+        |  lb_acc    |<--->|  lb_seq    |            |  lb_tap    |     | lb_decomp  |
+        |  registers |     |  start,    |<-----------|  bridge    |     | lb_compact |
+        +-----+------+     |  check,    |            +------------+     +--^------+--+
+              |            |  schedule, |                                  |      |
+              | program    |  compare   |          +------------+          |      |
+              +----------->+-----+------+--------->|  lb_pwr    |--> pmu_req, isolation,
+                                 | pattern         |  kill path |    test mode, CUT reset
+                                 v descriptor      +-----^------+
+        +------------+     +------------+     +-----------+            +------------+
+        |  lb_occ    |---->|  lb_prpg   |---->|  lb_hold  |--> si[31:0] |  lb_cmp    |
+        |  timing    |     |  PRPG and  |     |  hold and |             |  masks and |<-- so[31:0]
+        |  strobes   |     |  weighting |     |  chain in |             |  MISR      |
+        +-----+------+     +------------+     +-----------+             +------------+
+              +--> scan enable, core and half-rate clock enables (through lb_pwr)
+```
+
+## Features
+
+- 32 scan chains of up to 256 cells, with static per-chain lengths; unload
+  samples beyond a chain's length are masked.
+- 64-bit PRPG on a primitive polynomial with a phase shifter to three bits per
+  chain and AND/OR weighting (1/8, 1/4, 1/2, 3/4, 7/8), registered before the
+  chain inputs. Four weight sets with a run-length schedule that switches on
+  pattern boundaries, and a reseed for each of up to 8 intervals.
+- Shift-toggle suppression with a separate 16-bit hold LFSR, density 0 to 15
+  (d/16 per chain per shift) and a per-chain hold enable. Scan-output gating
+  released a programmed number of cycles before launch.
+- Exact timing: shift divide 2 to 16, programmed scan-enable dead cycles before
+  the first capture pulse, after the last one and before the first shift edge,
+  1 to 4 launch-on-capture pulses per domain in a core and a half-rate domain,
+  staggered so that no cross-domain path is captured at speed. The block drives
+  clock enables only, never a CUT clock. A run takes
+  T = 24 + N·(L·D + W) + L·D + RERESET + ISO_HOLD + 1 cycles.
+- Per-chain, per-interval X masks, a 64-bit MISR and a golden compare per
+  interval, a failing-interval map and a fail lock. A start whose X-source
+  chains are not masked is refused.
+- PMU request, grant and abort with synchronizers, grant timeout and a kill path
+  that resets the CUT and isolates the stimulation outputs within 4 clock
+  cycles of an abort.
+- POST at reset release with retry, periodic test from a timer, APB start.
+- Field build `lb_field` and manufacturing build `lb_mfg` from one
+  configuration struct (`lb_cfg_t`).
+
+## Documents
+
+| document | content |
+| --- | --- |
+| `doc/interface.rst` | ports, registers, timing of every CUT control output, run length, errors, safety and resets |
+| `doc/design.rst` | units, internal strobes and their timing |
+| `doc/verification.rst` | testbench, reference model, tests and measured figures |
+| `doc/design_review.rst` | review findings with their fixes and covering tests |
+| `sw/lb_regs.h` | register header for software |
 
 ## Build and test
 
 The test command is `make test`. It runs every test of `dv/tests.list` (unit
-testbenches, the CUT model self-test, the top-level tests and the constant
-check) in parallel and ends with a line `N passed, N failed`. A test passes when
-it exits with status zero and prints a `PASS` line. A missing file, a crash or a
-time-out is a failure.
+testbenches, the CUT model self-test, the top-level tests, the netlist checks
+and the constant check) in parallel and ends with a line `N passed, N failed`.
+A test passes when it exits with status zero and prints a `PASS` line. A
+missing file, a crash or a time-out is a failure.
 
 | target | action |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each shipped build, with the waivers and their reasons in `rtl/lb_lint.vlt` |
-| `make elab` | Yosys (`read_slang`) elaborates `lb_field`, and `scripts/check_elab.py` fails on a latch outside `lb_clk_gate`, a combinational loop, an undriven or multiply driven net |
+| `make elab` | Yosys (`read_slang`) elaborates each build, and `scripts/check_elab.py` fails on a latch outside `lb_clk_gate`, a combinational loop, an undriven or multiply driven net |
 | `make test` | builds each testbench once and runs the tests of `dv/tests.list` |
-| `make mutants` | runs the mutants of `dv/mutants.tsv` for the units in `dv/mutant_units.list`, each on its own copy of the tree under `build/mutants/` |
+| `make mutants` | runs the deliberate test bugs of `dv/mutants.tsv` for the units in `dv/mutant_units.list`, each on its own copy of the tree under `build/mutants/` |
 | `make mutants-draw` | removes the rows whose line is gone or that no longer build, then draws new rows with `shuf` up to 30 |
-| `make const` | regenerates `rtl/lb_const_pkg.sv` with `scripts/gen_const.py` |
+| `make const` | regenerates `rtl/lb_const_pkg.sv` with `scripts/gen_const.py` (galois checks every polynomial) |
+| `make golden` | regenerates the POST golden signatures from the reference model |
+| `make netlist`, `make netlist-check`, `make xreach` | the CUT gate netlist in kyupy: signatures and X reach |
+| `make synth` | ASAP7 synthesis of `lb_field` in the OpenROAD flow and its slow-corner timing at 600 MHz |
+| `make toggles` | mean CUT toggles per shift cycle with holding off and on |
+| `make coverage` | stuck-at and transition fault grading of the CUT netlist on a fixed fault sample |
 | `make format-check` | fails if an `rtl/*.sv` file differs from `verible-verilog-format` output |
 
 A subset of the tests can be run with `make test TESTS="occ stim"`. The number
-of parallel jobs follows the cores of the machine, and `LB_JOBS` lowers it. A
-test script is given `LB_ROOT` (the tree it runs in), `LB_BUILD_DIR` (a build
-folder of its own) and `LB_JOBS` (the build jobs it may use). Everything is
-built under `build/`.
+of parallel jobs follows the cores of the machine, and `LB_JOBS` lowers it.
+Everything is built under `build/`.
 
 The tools are Verilator 5.052, Icarus Verilog 13, Yosys 0.69 with `read_slang`,
-slang and Verible. `make venv` makes the Python environment in `build/venv`
-with galois from PyPI.
+slang, Verible and the OpenROAD flow with its ASAP7 platform. `make venv` makes
+the Python environment in `build/venv` with galois, kyupy and numba from PyPI.
 
 `.ci/run` is the continuous-integration script. It installs the Debian packages
 of any tool that is missing and the Python environment, runs `make lint`,
 `make test`, `make elab` and `make mutants`, and ends with one line
-`N passed, N failed` that counts each lint build, the elaboration, each test and
-each mutant. It exits non-zero if any of them failed.
+`N passed, N failed` that counts each lint build, each elaboration, each test
+and each mutant. It exits non-zero if any of them failed.
+
+## Measured results
+
+| figure | value | target | measured by |
+| --- | --- | --- | --- |
+| default POST run length (4,096 patterns, L = 256, D = 4, W = 24) | 4,293,689 cycles = 4,292,608 + 24 + 1,024 + 16 + 16 + 1 | formula exactly | `make test TESTS=post_default` |
+| interval signatures, RTL against the kyupy netlist and fold model | bit for bit on every interval checked | bit for bit | `make netlist-check`, `make test TESTS="netlist_sig_default netlist_sig_mixed"` |
+| chains that can capture an X (4 core then 4 half pulses) | 20 and 21, equal to `x_source_chains` | contained | `make xreach` |
+| mean CUT toggles per shift cycle, hold on (d = 12) against hold off | 27.6% | at most 30% | `make toggles` |
+| stuck-at coverage, 4,096 weighted patterns | 87.05% (2,000-fault sample, 85.5 to 88.5) | 95%, missed | `make coverage` |
+| transition coverage, 4,096 weighted patterns | 52.40% (same sample, 50.2 to 54.6) | 85%, missed | `make coverage` |
+| weighted over uniform stuck-at | +3.75 points | at least 5, missed | `make coverage` |
+| stuck-at cost of holding at d = 12 (1,024 patterns) | −1.0 points | at most 2 | `make coverage` |
+| `lb_field` synthesis on ASAP7, slow corner, 600 MHz | 19,560 cells, 2,703 µm², worst setup slack +112 ps | no negative slack | `make synth` |
+
+## Known issues
+
+The coverage targets are missed (above), the full fault lists were not graded,
+line and branch coverage, formal proofs and `make pnr` are not set up, and the
+manufacturing build is not synthesized. `doc/verification.rst` keeps the list
+with the reason for each.
