@@ -255,8 +255,9 @@ raised, and a write has no effect, for:
 
 A CTRL write with START clear is accepted while busy, so that software can
 change PERIOD_EN and IRQ_EN at any time. A write to STATUS clears the W1C bits
-written with 1 (DONE, MISSED_TICK) and is refused while BUSY is set. When a
-bit is set and cleared in the same cycle, the set wins. Writes to ID have no
+written with 1 (DONE, MISSED_TICK) and is refused while BUSY is set. A W1C
+write is refused while BUSY is set, and DONE is set only as BUSY clears, so a
+set and a clear of DONE never meet in one cycle. Writes to ID have no
 effect. ``prdata`` is zero outside a read access phase.
 
 Run control
@@ -365,8 +366,9 @@ If the synchronized grant is seen high, isolation turns on in the next cycle
 cycle count as an abort before the grant. Test mode then rises in the first cycle
 after g in which ``cut_rsp.half_phase`` is high. That cycle is cycle 0 of the run.
 A grant is taken if it is seen in one of the GNT_TIMEOUT cycles that start
-with the first cycle of ``pmu_req`` high. Otherwise ``pmu_req`` falls,
-STATUS.TIMEOUT and DONE are set in the same cycle, and BUSY clears. The CUT is
+with the first cycle of ``pmu_req`` high (cycle r). Otherwise ``pmu_req`` falls
+in cycle r + GNT_TIMEOUT + 1, STATUS.TIMEOUT and DONE are set in that cycle,
+and BUSY clears. The CUT is
 not touched.
 
 The PMU must hold ``pmu_gnt`` high until ``pmu_req`` falls, and an abort must be
@@ -577,7 +579,8 @@ holds in every cycle of the run and whatever the half-rate phase. ``pmu_req``
 falls in the cycle after the kill reaches the outputs.
 
 After the kill the block waits until it sees the synchronized ``pmu_abort`` low.
-From that cycle (cycle a) it keeps ``cut_req.rst_n`` low for RERESET cycles and
+From that cycle (cycle a, which is the kill cycle itself when the kill came
+from a lost grant with the abort low) it keeps ``cut_req.rst_n`` low for RERESET cycles and
 releases it in cycle a + RERESET, and it releases isolation in cycle
 a + RERESET + ISO_HOLD unless the fail lock is set. DONE and ABORTED are set in
 the next cycle and BUSY clears. If the abort is seen high again during the

@@ -33,7 +33,8 @@
     request_fall = trace_find(TR_REQ, 1'b0, cycle0, done);
     cut_release = trace_find(TR_CUT_RST, 1'b1, request_fall, done);
     lock_rise = trace_find(TR_LOCK, 1'b1, cycle0, done);
-    $display("%0d: abort from edge %0d, compare in %0d: pmu_req fell %0d, CUT released %0d, DONE %0d, lock %0d",
+    $display({"%0d: abort from edge %0d, compare in %0d: pmu_req fell %0d, ",
+              "CUT released %0d, DONE %0d, lock %0d"},
              edge_count, rel_edge, compare_rel, request_fall - longint'(cycle0),
              cut_release - longint'(cycle0), done - cycle0, lock_rise - longint'(cycle0));
     sb.check(killed_outputs(trace_at(first_edge + ABORT_BOUND - 1)), edge_count,

@@ -76,7 +76,8 @@
     wait_level(TR_IRQ, 1'b1, 400, done);
     wait_cycles(4);
     done = trace_find(TR_IRQ, 1'b1, start + 2, edge_count);
-    $display("%0d: abort pin in cycle %0d, grant lead %0d, offset %0t: pmu_req fell in %0d, DONE in %0d",
+    $display({"%0d: abort pin in cycle %0d, grant lead %0d, offset %0t: ",
+              "pmu_req fell in %0d, DONE in %0d"},
              edge_count, abort_cycle, grant_lead, offset, fall, done);
     sb.check(fall <= abort_cycle + 1 + ABORT_BOUND, edge_count,
              $sformatf("abort seen from edge %0d, pmu_req fell in cycle %0d", abort_cycle + 1,
@@ -131,11 +132,13 @@
     fall = trace_find(TR_REQ, 1'b0, low_edge, done);
     cut_release = trace_find(TR_CUT_RST, 1'b1, kill, done);
     iso_release = trace_find(TR_ISO, 1'b0, kill, done);
-    $display("%0d: grant low from edge %0d (run cycle %0d): kill %0d, pmu_req fell %0d, CUT released %0d, DONE %0d",
+    $display({"%0d: grant low from edge %0d (run cycle %0d): kill %0d, pmu_req fell %0d, ",
+              "CUT released %0d, DONE %0d"},
              edge_count, low_edge, rel, kill, fall, cut_release, done);
     sb.check(kill >= 0 && kill <= longint'(low_edge + ABORT_BOUND - 1), edge_count,
              "lost grant: outputs not killed within the abort bound");
-    sb.check(fall == kill + 1, edge_count, "lost grant: pmu_req not low in the cycle after the kill");
+    sb.check(fall == kill + 1, edge_count,
+             "lost grant: pmu_req not low in the cycle after the kill");
     sb.check(cut_release >= kill + prog.rereset && cut_release <= kill + 1 + prog.rereset,
              edge_count, $sformatf("lost grant: CUT reset released %0d cycles after the kill",
                                    cut_release - kill));

@@ -16,7 +16,8 @@
     sb.check(!entry.cut.rst_n && !entry.cut.test_mode && !entry.cut.se && !entry.cut.so_gate &&
              !entry.cut.clk_en_core && !entry.cut.clk_en_half && entry.cut.si == '0 &&
              entry.iso_active && entry.stim_safe && !entry.pmu_req && !apb_rsp.pready,
-             edge_count, $sformatf("outputs not forced at once by the reset: %s, isolation %0b, pmu_req %0b, pready %0b",
+             edge_count, $sformatf({"outputs not forced at once by the reset: %s, ",
+                                    "isolation %0b, pmu_req %0b, pready %0b"},
                                    show(entry.cut), entry.iso_active, entry.pmu_req,
                                    apb_rsp.pready));
     reset_forced_checks++;

@@ -184,7 +184,8 @@
     done_after_low = done - fall_edge;
     wait_level(TR_REQ, 1'b1, CFG.post.retry_delay + 400, retry_request);
     start_to_request = retry_request - (done + CFG.post.retry_delay);
-    $display("%0d: POST abort: DONE %0d cycles after the abort fell, retry request %0d cycles after its start",
+    $display({"%0d: POST abort: DONE %0d cycles after the abort fell, ",
+              "retry request %0d cycles after its start"},
              edge_count, done_after_low, start_to_request);
 
     // Second pass: the retry, an APB start and the first periodic start all in one cycle
