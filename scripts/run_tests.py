@@ -30,7 +30,12 @@ VERILATOR_FLAGS = [
     "--x-assign", "fast",
     "--x-initial", "unique",
     "-CFLAGS", "-O2",
+    "--coverage-line", "--coverage-expr", "--coverage-user", "dv/coverage.vlt",
 ]
+
+# Every test runs in its own build folder and leaves its coverage data there. The run
+# scripts that change to the repository root pass the plusarg on to their simulation.
+COVERAGE_FILE = "coverage.dat"
 
 PASS_LINE = re.compile(r"^\s*PASS\b")
 FAIL_LINE = re.compile(r"^\s*FAIL\b")
@@ -206,7 +211,7 @@ class Runner:
             script = self.root / test.target[0]
             if not script.is_file():
                 return None, f"missing {test.target[0]}"
-            return ["bash", str(script), *test.args], ""
+            return ["bash", str(script), *test.args, coverage_arg(test_build)], ""
         if test.kind == "py":
             script = self.root / test.target[0]
             if not script.is_file():
@@ -217,7 +222,7 @@ class Runner:
         binary, reason = self.verilator_build(test)
         if binary is None:
             return None, reason
-        return [str(binary), *test.args], ""
+        return [str(binary), *test.args, coverage_arg(test_build)], ""
 
     def run(self, test):
         try:
@@ -228,6 +233,7 @@ class Runner:
     def run_one(self, test):
         test_build = self.build / test.name
         test_build.mkdir(parents=True, exist_ok=True)
+        (test_build / COVERAGE_FILE).unlink(missing_ok=True)
         log = test_build / "run.log"
         if test.name in self.wait_for:
             self.wait_for[test.name].wait()
@@ -236,8 +242,8 @@ class Runner:
             if command is None:
                 log.write_text(reason + "\n", encoding="utf-8")
                 return Result(test.name, "FAIL", reason, 0.0, log)
-            code, timed_out, seconds = run_command(command, self.root,
-                                                   self.environment(test_build),
+            cwd = self.root if test.kind == "py" else test_build
+            code, timed_out, seconds = run_command(command, cwd, self.environment(test_build),
                                                    test.timeout, log)
             return judge(test, code, timed_out, seconds, log)
         finally:
@@ -262,10 +268,21 @@ class Runner:
                     self.wait_for[follower.name] = event
                 first.append(group[0])
 
-        # Longest time-out first, so that the slow tests start early
+        # The longest test of each shared script first, so that those testbenches start
+        # their builds at once, then the longest time-out first
         rest = sorted((test for test in tests if test not in first), key=lambda test: -test.timeout)
+        shared = {script for script, group in scripts.items() if len(group) > 1}
+        leaders = []
+        for script in sorted(shared):
+            leaders.append(next(test for test in rest if test.kind == "run"
+                                and test.target[0] == script))
+        leaders.sort(key=lambda test: -test.timeout)
+        rest = leaders + [test for test in rest if test not in leaders]
+
+        # One test per core. A build runs BUILD_JOBS compilers, which the tests that wait
+        # for it leave idle.
         results = {}
-        workers = max(1, self.jobs // BUILD_JOBS)
+        workers = max(1, self.jobs)
         with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
             futures = [pool.submit(self.run, test) for test in first + rest]
             for future in concurrent.futures.as_completed(futures):
@@ -273,6 +290,10 @@ class Runner:
                 results[result.name] = result
                 report(result)
         return [results[test.name] for test in tests]
+
+
+def coverage_arg(test_build):
+    return f"+verilator+coverage+file+{test_build / COVERAGE_FILE}"
 
 
 def judge(test, code, timed_out, seconds, log):

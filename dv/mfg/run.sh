@@ -16,11 +16,13 @@ esac
 build=$root/build/mfg/$variant
 mkdir -p "$build"
 
-# The CUT's 8,000 flops build much faster at -O1 than at Verilator's default
+# As in dv/tb/run.sh, the test program coroutine builds at -O0 and the rest at -O1
+opt="VK_PCH_I_FAST= 'OPT_FAST=\$(if \$(shell find \$< -size +4M),-O0,-O1)' OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 (
   flock 9
-  verilator --binary --timing --assert -j 2 --build-jobs 2 --no-sched-zero-delay \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+  verilator --binary --timing --assert -j "${LB_JOBS:-2}" --no-sched-zero-delay \
+    --output-split 20000 --output-split-cfuncs 20000 --output-groups 0 -MAKEFLAGS "${opt}" \
+    --coverage-line --coverage-expr --coverage-user dv/coverage.vlt "$root/dv/lb_coverage_exit.cpp" \
     -Wno-fatal -Wno-lint -Wno-style \
     --timescale 1ns/10ps --top-module lb_mfg_tb_top \
     -Mdir "$build" -o lb_mfg_tb \

@@ -20,10 +20,17 @@ esac
 build=${LB_TB_BUILD:-$root/build/tb}/$variant
 mkdir -p "$build"
 
+# The test program is one coroutine of over 10 MB of C++, which output splitting cannot
+# divide. We compile every file over 4 MB at -O0 and the rest at -O1, so that file no
+# longer takes most of the build. A mixed -O level cannot share one precompiled header.
+opt="VK_PCH_I_FAST= 'OPT_FAST=\$(if \$(shell find \$< -size +4M),-O0,-O1)' OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
 # Verilator skips the build when no input has changed
 (
   flock 9
-  verilator --binary --timing --assert -j 2 --build-jobs 2 --no-sched-zero-delay \
+  verilator --binary --timing --assert -j "${LB_JOBS:-2}" --no-sched-zero-delay \
+    --output-split 20000 --output-split-cfuncs 20000 --output-groups 0 -MAKEFLAGS "${opt}" \
+    --coverage-line --coverage-expr --coverage-user dv/coverage.vlt "$root/dv/lb_coverage_exit.cpp" \
     -Wno-fatal -Wno-lint -Wno-style \
     --timescale 1ns/10ps --top-module lb_tb_top \
     -Mdir "$build" -o lb_tb \
