@@ -81,6 +81,12 @@ synth:
 test: venv
 	$(HOST_PY) scripts/run_tests.py $(TESTS)
 
+# Line and branch coverage of rtl/ and the cover points, merged from the data that every
+# test of the last make test left in its build folder
+.PHONY: coverage
+coverage:
+	$(HOST_PY) scripts/coverage.py
+
 # POST golden signatures from the reference model, written only by a clean run
 golden:
 	dv/tb/run.sh post_default +write_golden=dv/tests/cases/post_golden.svh
