@@ -17,7 +17,7 @@ build=$root/build/mfg/$variant
 mkdir -p "$build"
 
 # As in dv/tb/run.sh, the test program coroutine builds at -O0 and the rest at -O1
-opt="VK_PCH_I_FAST= 'OPT_FAST=\$(if \$(shell find \$< -size +4M),-O0,-O1)' OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+opt="'VK_PCH_I_FAST=-include \$(VK_PCH_H)' 'OPT_FAST=\$(if \$(shell find \$< -size +4M),-O0,-O1)' OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 (
   flock 9
   verilator --binary --timing --assert -j "${LB_JOBS:-2}" --no-sched-zero-delay \

@@ -22,8 +22,9 @@ mkdir -p "$build"
 
 # The test program is one coroutine of over 10 MB of C++, which output splitting cannot
 # divide. We compile every file over 4 MB at -O0 and the rest at -O1, so that file no
-# longer takes most of the build. A mixed -O level cannot share one precompiled header.
-opt="VK_PCH_I_FAST= 'OPT_FAST=\$(if \$(shell find \$< -size +4M),-O0,-O1)' OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# longer takes most of the build. Mixed -O levels cannot share the precompiled header,
+# so every file includes it as a plain header.
+opt="'VK_PCH_I_FAST=-include \$(VK_PCH_H)' 'OPT_FAST=\$(if \$(shell find \$< -size +4M),-O0,-O1)' OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Verilator skips the build when no input has changed
 (
