@@ -78,6 +78,10 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def figure(hit, total):
+    return f"{hit:>5}/{total:<5} {percent(hit, total):6.1f}%" if total else f"{hit:>5}/{total:<5}      -"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--tests", type=Path, help="test build folder, build/tests by default")
@@ -148,8 +152,7 @@ def main():
             verdict = "ok" if lines >= limit and branches >= limit and figures[1] else "BELOW"
             if verdict != "ok":
                 failures.append(f"{name}: lines {lines:.1f}%, branches {branches:.1f}%, limit {limit}%")
-        print(f"{name:<16} {figures[0]:>5}/{figures[1]:<5} {lines:6.1f}%  {figures[2]:>5}/{figures[3]:<5}"
-              f" {branches:6.1f}%  {figures[4]:>5}/{figures[5]:<5} {percent(figures[4], figures[5]):6.1f}%"
+        print(f"{name:<16} {figure(*figures[0:2])}  {figure(*figures[2:4])}  {figure(*figures[4:6])}"
               f"  {verdict}")
 
     header = f"{'':<16} {'lines':>18}  {'branches':>18}  {'expressions':>18}"
