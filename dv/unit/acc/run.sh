@@ -25,7 +25,7 @@ if command -v ccache >/dev/null; then
 fi
 timeout 120 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
   -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-  --coverage-line --coverage-expr --coverage-user --output-groups 0 "$root/dv/coverage.vlt" \
+  --coverage-line --coverage-expr --coverage-user "$root/dv/coverage.vlt" \
   -Mdir "$build/obj" --top-module lb_acc_tb \
   "$root/rtl/lb_pkg.sv" "$root/rtl/lb_const_pkg.sv" "$root/rtl/lb_acc.sv" \
   "$unit/lb_acc_bench.sv" "$unit/lb_acc_tb.sv" >"$build/verilator_build.log" 2>&1 \

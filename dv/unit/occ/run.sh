@@ -15,7 +15,7 @@ fi
 
 if ! verilator --binary --timing --assert -Wall -Wno-fatal -O2 -j 2 \
   --top-module lb_tb_occ --Mdir "${build}/obj" -o lb_tb_occ \
-  --coverage-line --coverage-expr --coverage-user --output-groups 0 "${root}/dv/coverage.vlt" \
+  --coverage-line --coverage-expr --coverage-user "${root}/dv/coverage.vlt" \
   "${root}/rtl/lb_pkg.sv" \
   "${root}/rtl/lb_occ.sv" \
   "${here}/lb_tb_occ_model_pkg.sv" \

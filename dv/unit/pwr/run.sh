@@ -10,7 +10,7 @@ mkdir -p "$build"
 result=PASS
 if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --top-module lb_pwr_tb -Mdir "$build/obj" -o lb_pwr_tb \
-  -CFLAGS -O1 --coverage-line --coverage-expr --coverage-user --output-groups 0 "$root/dv/coverage.vlt" \
+  -CFLAGS -O1 --coverage-line --coverage-expr --coverage-user "$root/dv/coverage.vlt" \
   "$root/rtl/lb_pkg.sv" \
   "$root/rtl/lb_sync.sv" \
   "$root/rtl/lb_pwr.sv" \

@@ -17,7 +17,7 @@ command -v verilator >/dev/null || fail "verilator not found"
 # The project waivers cover the shared packages and the assertion resets
 verilator --binary --timing --assert -Wall --timescale 1ns/1ps \
   -j 2 --build-jobs 2 -Mdir "$build/obj" --top-module tb_lb_seq -o sim \
-  --coverage-line --coverage-expr --coverage-user --output-groups 0 "$root/dv/coverage.vlt" \
+  --coverage-line --coverage-expr --coverage-user "$root/dv/coverage.vlt" \
   -I"$root/rtl" \
   "$root/rtl/lb_lint.vlt" \
   "$root/rtl/lb_pkg.sv" \

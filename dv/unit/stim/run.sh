@@ -9,7 +9,7 @@ mkdir -p "${build}"
 
 if ! verilator --binary --timing --assert -j 2 \
   --top-module lb_tb_stim --Mdir "${build}/obj" -o lb_tb_stim \
-  --coverage-line --coverage-expr --coverage-user --output-groups 0 "${root}/dv/coverage.vlt" \
+  --coverage-line --coverage-expr --coverage-user "${root}/dv/coverage.vlt" \
   "${root}/rtl/lb_pkg.sv" \
   "${root}/rtl/lb_const_pkg.sv" \
   "${root}/rtl/lb_prpg.sv" \

@@ -15,7 +15,7 @@ fi
 
 if ! timeout 300 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
   -CFLAGS -O1 --timescale 1ns/1ps --top-module lb_tap_tb --Mdir "${build}/obj" -o lb_tap_tb \
-  --coverage-line --coverage-expr --coverage-user --output-groups 0 "${root}/dv/coverage.vlt" \
+  --coverage-line --coverage-expr --coverage-user "${root}/dv/coverage.vlt" \
   "${root}/rtl/lb_pkg.sv" \
   "${root}/rtl/lb_sync.sv" \
   "${root}/rtl/lb_rst_sync.sv" \
