@@ -129,6 +129,235 @@ Mutants
 that must catch each. ``make mutants`` applies each to a copy of the tree and
 runs its test. A build error or a wall-clock time-out counts as a survivor.
 
+Code coverage
+-------------
+
+Every Verilator testbench of ``make test`` is built with line, expression and
+user coverage (``--coverage-line --coverage-expr --coverage-user``), and
+``dv/coverage.vlt`` turns line and expression coverage off for every file under
+``dv/``. The points therefore come from ``rtl/`` only, and the CUT model and the
+testbench code run without counters. Each test writes its own
+``coverage.dat`` into its folder under ``build/tests/``, and a test that is
+started again first loses its old file.
+
+``make coverage`` merges the files of every test in ``dv/tests.list`` with
+``verilator_coverage`` and fails if one is missing, so it reads the last
+``make test`` and must follow a full run. A line counts once however many
+instances hold it, and it is hit when any instance executed it in any test.
+Branches are the arms of ``if`` and ``case`` statements, the empty ``else`` of
+an ``if`` included. A module counts for every build whose file list contains
+it, so the unit testbenches add to both builds. Each build must reach 90% of
+its lines and 90% of its branches. Expression coverage is printed but has no
+limit. The uncovered lines and branches go to ``build/coverage/holes.txt`` and
+the annotated sources to ``build/coverage/annotated``.
+
+Exclusions are kept in ``dv/coverage_waivers``, each with its reason, and
+``make coverage`` prints them. There are three kinds:
+
+- ``section``: the assertion section at the end of every module, from
+  ```ifndef SYNTHESIS`` to ```endif``. It is not synthesized, and Verilator
+  gives property declarations line points that never count.
+- ``test``: a test of the list that writes no coverage data, because it runs
+  Python, Icarus or kyupy only, or a script that does not pass the coverage
+  file on to its simulation.
+- ``line``: the points that start on one source line, given by file, line
+  number and a piece of its text. ``make coverage`` fails if the line no longer
+  reads that text, so a waiver never moves to another line unnoticed.
+
+The figures below are from the data of 31 of the 38 tests that write coverage
+data. They were collected while the two-core run of ``make test`` described
+under continuous integration was still going: the manufacturing tests other
+than ``regacc`` had not run yet, ``netlist_sig_default`` had timed out, and
+``acc`` did not build within its script's 120 s limit. ``tap`` and the other
+unit tests came from a separate run of the same build. The figures were
+computed by ``scripts/coverage.py``, the script of ``make coverage``, on a
+folder holding the data of those 31 tests. ``make coverage`` on the full list
+was not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - module or build
+     - lines
+     - branches
+     - expressions
+   * - ``lb_acc``
+     - 149 of 149 (100.0%)
+     - 87 of 89 (97.8%)
+     - 92 of 92 (100.0%)
+   * - ``lb_clk_gate``
+     - 1 of 1 (100.0%)
+     - 2 of 2 (100.0%)
+     - 7 of 8 (87.5%)
+   * - ``lb_cmp``
+     - 24 of 24 (100.0%)
+     - 19 of 19 (100.0%)
+     - 31 of 31 (100.0%)
+   * - ``lb_compact``
+     - 11 of 11 (100.0%)
+     - 6 of 6 (100.0%)
+     - 11 of 11 (100.0%)
+   * - ``lb_core``
+     - none
+     - none
+     - 6 of 6 (100.0%)
+   * - ``lb_decomp``
+     - 14 of 14 (100.0%)
+     - 4 of 4 (100.0%)
+     - 6 of 6 (100.0%)
+   * - ``lb_hold``
+     - 28 of 28 (100.0%)
+     - 22 of 22 (100.0%)
+     - 36 of 36 (100.0%)
+   * - ``lb_iso_cell``
+     - none
+     - 2 of 2 (100.0%)
+     - 2 of 2 (100.0%)
+   * - ``lb_jtag_bridge``
+     - 33 of 33 (100.0%)
+     - 48 of 48 (100.0%)
+     - 29 of 29 (100.0%)
+   * - ``lb_occ``
+     - 77 of 77 (100.0%)
+     - 45 of 45 (100.0%)
+     - 117 of 118 (99.2%)
+   * - ``lb_prpg``
+     - 27 of 27 (100.0%)
+     - 14 of 14 (100.0%)
+     - 29 of 29 (100.0%)
+   * - ``lb_pwr``
+     - 66 of 71 (93.0%)
+     - 49 of 50 (98.0%)
+     - 63 of 64 (98.4%)
+   * - ``lb_rst_sync``
+     - 1 of 1 (100.0%)
+     - 2 of 2 (100.0%)
+     - 2 of 2 (100.0%)
+   * - ``lb_seq``
+     - 69 of 69 (100.0%)
+     - 57 of 57 (100.0%)
+     - 95 of 95 (100.0%)
+   * - ``lb_seq_check``
+     - 11 of 11 (100.0%)
+     - 10 of 10 (100.0%)
+     - 49 of 49 (100.0%)
+   * - ``lb_seq_sched``
+     - 38 of 38 (100.0%)
+     - 19 of 19 (100.0%)
+     - 15 of 15 (100.0%)
+   * - ``lb_seq_timer``
+     - 13 of 13 (100.0%)
+     - 11 of 11 (100.0%)
+     - 20 of 20 (100.0%)
+   * - ``lb_sync``
+     - 1 of 1 (100.0%)
+     - 2 of 2 (100.0%)
+     - 2 of 2 (100.0%)
+   * - ``lb_tap``
+     - 45 of 45 (100.0%)
+     - 73 of 73 (100.0%)
+     - 48 of 48 (100.0%)
+   * - ``lb_field``
+     - 505 of 510 (99.0%)
+     - 341 of 344 (99.1%)
+     - 566 of 569 (99.5%)
+   * - ``lb_mfg``
+     - 608 of 613 (99.2%)
+     - 472 of 475 (99.4%)
+     - 660 of 663 (99.5%)
+
+Three holes remain in that data, each of which needs a new test:
+
+- ``lb_pwr`` lines 231 to 235: in ``ST_ISO_HOLD`` the PMU goes quiet while a
+  POST is still pending (``hold_reset``). A test on the POST build would abort
+  the POST run with a short abort pulse, so that request, grant and abort are
+  all low before the isolation hold count expires while the retry keeps POST
+  pending, and check the CUT reset and the isolation against the specification.
+- ``lb_acc`` line 192, the ``else`` arm: an APB read at an address that is not
+  word aligned (``addr[1:0]`` not zero), checked against the response that the
+  specification gives for an unmapped address.
+- ``lb_acc`` line 285, the ``else`` arm: an APB read of the compactor mask
+  address in the field build, checked the same way.
+
+Cover points
+------------
+
+A cover point of the test plan is a ``cover property`` whose label starts with
+``cp_``, or a bin of a covergroup whose name starts with ``cp_``, in the RTL or
+in a testbench. ``get_coverage()`` returns 0 in Verilator, so ``make coverage``
+reads the counts from the merged coverage data. It prints every cover point
+found with its file, line and count, and fails if one has a count of zero or if
+none is found. For example, this property is listed as ``cp_abort_in_capture``:
+
+.. code-block:: systemverilog
+
+   cp_abort_in_capture :
+   cover property (@(posedge clk) pmu_abort && cut_req.core_clk_en);
+
+A bin ``w7_8`` of coverpoint ``code`` in covergroup ``cp_weights`` is listed as
+``cp_weights.code.w7_8``. Coverage stays on for cover points under ``dv/``.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs ``make lint``, ``make test``, ``make elab``, ``make coverage``,
+``make formal`` and ``make mutants`` in that order and prints the time of each
+and the number of cores. A run must end well inside two hours on a machine of
+two cores.
+
+``make test`` builds each testbench once per run and all its tests share that
+build. The field testbench is built in four variants (plain, POST at reset
+release, one-cell chains and a refused POST program) and the manufacturing
+testbench in two, because each variant sets a configuration parameter of the
+block. The runner runs one test per core and starts the first test of each
+shared testbench ahead of the others, so that their builds overlap.
+
+The C++ of a top-level testbench is split into files of about 20,000
+statements (``--output-split``, ``--output-split-cfuncs``) and compiled one
+file per compiler (``--output-groups 0``), which also lets ccache reuse every
+unchanged file. The test program is one coroutine of about 14 MB, which cannot
+be split. It is compiled at ``-O0``, and every other file at ``-O1``.
+
+The table gives what was measured on this machine with ``taskset`` to two
+cores, while other work kept the load of its eight cores between 25 and 37, so
+the times are well above those of an idle two-core machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 20 36
+
+   * - step
+     - time
+     - measured by
+   * - ``make lint``, each build
+     - 2 to 3 s
+     - ``.ci/run``
+   * - one top-level testbench build, two sharing the two cores
+     - about 10 min (Verilator 43 to 56 s, C++ 540 to 548 s)
+     - ``.ci/run`` (``make test``, build logs)
+   * - the test program coroutine alone, ``-O0``
+     - 90 s
+     - one compiler, load 13
+   * - the same at ``-O1``
+     - over 10 min, stopped
+     - one compiler, load 25
+   * - a 0.9 MB CUT model file, ``-O0`` / ``-O1`` / ``-O1`` with the precompiled header
+     - 14.6 / 14.7 / 10.2 s of CPU
+     - one compiler
+   * - ``occ`` unit test, simulation without / with coverage
+     - 4.7 / 6.3 s of CPU
+     - three runs each
+
+``make test`` did not finish within the time of that measurement.
+``post_retry`` took 1,350 s of its 1,500 s time-out, and
+``netlist_sig_default`` reached its 900 s time-out while it waited for the
+field build. The whole of ``.ci/run`` was therefore not timed on two cores, and
+on eight cores it was not run. The coverage counters cost about a third of the
+simulation time of a unit testbench, where the RTL is nearly all of the model.
+In a top-level testbench the CUT model and testbench carry no counters, and the
+cost there was not measured apart.
+
 Measured figures
 ----------------
 
@@ -199,8 +428,34 @@ Known issues
      - The netlist test has no switch for holding or uniform weights yet.
    * - full fault lists not graded
      - About three hours of one core; only the 2,000-fault samples were run.
-   * - coverage and formal targets
-     - Line and branch coverage and SymbiYosys proofs are not set up.
+   * - formal target
+     - SymbiYosys proofs are not set up.
+   * - no cover points of the test plan
+     - The testbenches carry no ``cp_`` cover points yet, so ``make coverage``
+       fails on that check.
+   * - ``make coverage`` not run on a full ``make test``
+     - The line and branch figures are from 31 of the 38 tests that write
+       coverage data. The manufacturing tests, ``acc`` and
+       ``netlist_sig_default`` are missing from them.
+   * - three coverage holes
+     - ``lb_pwr`` lines 231 to 235, and two ``else`` arms in ``lb_acc`` at lines
+       192 and 285. Each needs a new test, described under code coverage.
+   * - coverage data of ``fault_grade`` and of two ``pwr`` seeds
+     - ``dv/fault/run.sh`` does not pass plusargs to its simulation, so
+       ``fault_grade`` writes no data of its own and is waived. The ``pwr`` unit
+       test runs three seeds into one file, so only the last seed counts.
+   * - CI time on two cores not measured in full
+     - The two-core run shared the machine at a load of 25 to 37. ``make test``
+       did not finish inside the measurement, and the other targets of
+       ``.ci/run`` after it were not timed.
+   * - unit builds near their time limits
+     - Under that load the ``acc`` build exceeded the 120 s limit of its script
+       three times, with and without the coverage flags' extra files, and
+       ``tap`` once exceeded its 300 s limit and passed on a second run. An
+       unloaded build of ``acc`` was not tried.
+   * - coverage cost at the top level
+     - Measured only on the ``occ`` unit test (about a third more simulation
+       time). The top-level testbenches were not timed without coverage.
    * - ``make pnr``
      - Not set up. ``make synth`` times the synthesized netlist before
        placement only, and the manufacturing build is not synthesized yet.

@@ -76,6 +76,7 @@ missing file, a crash or a time-out is a failure.
 | `make lint` | Verilator `-Wall` and slang on each shipped build, with the waivers and their reasons in `rtl/lb_lint.vlt` |
 | `make elab` | Yosys (`read_slang`) elaborates each build, and `scripts/check_elab.py` fails on a latch outside `lb_clk_gate`, a combinational loop, an undriven or multiply driven net |
 | `make test` | builds each testbench once and runs the tests of `dv/tests.list` |
+| `make coverage` | after `make test`, merges the coverage data of every test with `verilator_coverage`, fails below 90% of the `rtl/` lines or branches of a build, and lists the `cp_` cover points and fails on one never hit |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants.tsv` for the units in `dv/mutant_units.list`, each on its own copy of the tree under `build/mutants/` |
 | `make mutants-draw` | removes the rows whose line is gone or that no longer build, then draws new rows with `shuf` up to 30 |
 | `make const` | regenerates `rtl/lb_const_pkg.sv` with `scripts/gen_const.py` (galois checks every polynomial) |
@@ -96,9 +97,11 @@ the Python environment in `build/venv` with galois, kyupy and numba from PyPI.
 
 `.ci/run` is the continuous-integration script. It installs the Debian packages
 of any tool that is missing and the Python environment, runs `make lint`,
-`make test`, `make elab` and `make mutants`, and ends with one line
-`N passed, N failed` that counts each lint build, each elaboration, each test
-and each mutant. It exits non-zero if any of them failed.
+`make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, in
+that order, and ends with one line `N passed, N failed` that counts each lint
+build, each elaboration, each test, the coverage check, the formal check and
+each mutant. It prints the time of each target and the number of cores, and it
+exits non-zero if any check failed.
 
 ## Measured results
 
@@ -112,11 +115,16 @@ and each mutant. It exits non-zero if any of them failed.
 | transition coverage, 4,096 weighted patterns | 52.40% (same sample, 50.2 to 54.6) | 85%, missed | `make coverage` |
 | weighted over uniform stuck-at | +3.75 points | at least 5, missed | `make coverage` |
 | stuck-at cost of holding at d = 12 (1,024 patterns) | −1.0 points | at most 2 | `make coverage` |
+| `rtl/` line and branch coverage, `lb_field` (31 of 38 tests) | 99.0% of lines, 99.1% of branches | 90% each | `scripts/coverage.py` of `make coverage` |
+| `rtl/` line and branch coverage, `lb_mfg` (same data) | 99.2% of lines, 99.4% of branches | 90% each | `scripts/coverage.py` of `make coverage` |
+| one top-level testbench build, two cores shared by two builds, machine load 25 to 37 | about 10 min | a whole CI run well inside two hours | `.ci/run` |
 | `lb_field` synthesis on ASAP7, slow corner, 600 MHz | 19,560 cells, 2,703 µm², worst setup slack +112 ps | no negative slack | `make synth` |
 
 ## Known issues
 
 The coverage targets are missed (above), the full fault lists were not graded,
-line and branch coverage, formal proofs and `make pnr` are not set up, and the
+the testbenches carry no `cp_` cover points yet, `make coverage` and the two-core
+CI time were measured on part of the test list only, formal proofs and
+`make pnr` are not set up, and the
 manufacturing build is not synthesized. `doc/verification.rst` keeps the list
 with the reason for each.
