@@ -293,7 +293,7 @@ none is found. For example, this property is listed as ``cp_abort_in_capture``:
 .. code-block:: systemverilog
 
    cp_abort_in_capture :
-   cover property (@(posedge clk) pmu_abort && cut_req.core_clk_en);
+   cover property (@(posedge clk) pmu_abort && !cut_req.se && cut_req.clk_en_core);
 
 A bin ``w7_8`` of coverpoint ``code`` in covergroup ``cp_weights`` is listed as
 ``cp_weights.code.w7_8``. Coverage stays on for cover points under ``dv/``.
@@ -316,12 +316,13 @@ shared testbench ahead of the others, so that their builds overlap.
 The C++ of a top-level testbench is split into files of about 20,000
 statements (``--output-split``, ``--output-split-cfuncs``) and compiled one
 file per compiler (``--output-groups 0``), which also lets ccache reuse every
-unchanged file. The test program is one coroutine of about 14 MB, which cannot
-be split. It is compiled at ``-O0``, and every other file at ``-O1``.
+unchanged file. The test program of the field testbench is one coroutine of
+about 14 MB, which cannot be split. Every file over 4 MB is compiled at ``-O0``
+and every other file at ``-O1``.
 
 The table gives what was measured on this machine with ``taskset`` to two
-cores, while other work kept the load of its eight cores between 25 and 37, so
-the times are well above those of an idle two-core machine.
+cores, while other work kept the load of its eight cores between 25 and 37.
+The times include that contention.
 
 .. list-table::
    :header-rows: 1
