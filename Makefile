@@ -85,7 +85,7 @@ test: venv
 # test of the last make test left in its build folder
 .PHONY: coverage
 coverage:
-	$(HOST_PY) scripts/coverage.py
+	$(HOST_PY) scripts/rtl_coverage.py
 
 # POST golden signatures from the reference model, written only by a clean run
 golden:

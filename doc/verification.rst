@@ -164,15 +164,11 @@ Exclusions are kept in ``dv/coverage_waivers``, each with its reason, and
   number and a piece of its text. ``make coverage`` fails if the line no longer
   reads that text, so a waiver never moves to another line unnoticed.
 
-The figures below are from the data of 31 of the 38 tests that write coverage
-data. They were collected while the two-core run of ``make test`` described
-under continuous integration was still going: the manufacturing tests other
-than ``regacc`` had not run yet, ``netlist_sig_default`` had timed out, and
-``acc`` did not build within its script's 120 s limit. ``tap`` and the other
-unit tests came from a separate run of the same build. The figures were
-computed by ``scripts/coverage.py``, the script of ``make coverage``, on a
-folder holding the data of those 31 tests. ``make coverage`` on the full list
-was not run.
+The figures below are from ``make coverage`` in the two-core run of
+``.ci/run`` described under continuous integration. They hold the data of 36 of
+the 38 tests that write coverage data, because ``acc`` did not build within its
+script's 120 s limit and ``netlist_sig_default`` timed out, so that
+``make coverage`` failed on their missing data and on the missing cover points.
 
 .. list-table::
    :header-rows: 1
@@ -334,6 +330,12 @@ The times include that contention.
    * - ``make lint``, each build
      - 2 to 3 s
      - ``.ci/run``
+   * - ``make test``
+     - 3,946 s
+     - ``.ci/run``
+   * - ``make elab``, ``make coverage``
+     - 5 s, 2 s
+     - ``.ci/run``
    * - one top-level testbench build, two sharing the two cores
      - about 10 min (Verilator 43 to 56 s, C++ 540 to 548 s)
      - ``.ci/run`` (``make test``, build logs)
@@ -350,11 +352,16 @@ The times include that contention.
      - 4.7 / 6.3 s of CPU
      - three runs each
 
-``make test`` did not finish within the time of that measurement.
-``post_retry`` took 1,350 s of its 1,500 s time-out, and
+``make test`` took 3,946 s and ended with 39 passed and 4 failed.
 ``netlist_sig_default`` reached its 900 s time-out while it waited for the
-field build. The whole of ``.ci/run`` was therefore not timed on two cores, and
-on eight cores it was not run. The coverage counters cost about a third of the
+field build, ``cut`` its 600 s time-out, ``acc`` did not build within 120 s,
+and ``const`` failed because the coverage script, then named
+``scripts/coverage.py``, hid the ``coverage`` package from numba. It has been
+renamed since. ``post_retry`` took 1,350 s of its 1,500 s time-out. After it,
+``make elab`` took 5 s, ``make coverage`` 2 s, and ``make formal`` failed at
+once because the target does not exist yet. ``make mutants`` was stopped
+before it ended and was not timed, so the whole of ``.ci/run`` was not timed on
+two cores, and on eight cores it was not run. The coverage counters cost about a third of the
 simulation time of a unit testbench, where the RTL is nearly all of the model.
 In a top-level testbench the CUT model and testbench carry no counters, and the
 cost there was not measured apart.
@@ -434,10 +441,10 @@ Known issues
    * - no cover points of the test plan
      - The testbenches carry no ``cp_`` cover points yet, so ``make coverage``
        fails on that check.
-   * - ``make coverage`` not run on a full ``make test``
-     - The line and branch figures are from 31 of the 38 tests that write
-       coverage data. The manufacturing tests, ``acc`` and
-       ``netlist_sig_default`` are missing from them.
+   * - coverage data of ``acc`` and ``netlist_sig_default`` missing
+     - In the two-core run ``acc`` did not build within its limit and
+       ``netlist_sig_default`` timed out, so the figures are from 36 of the 38
+       tests that write coverage data.
    * - three coverage holes
      - ``lb_pwr`` lines 231 to 235, and two ``else`` arms in ``lb_acc`` at lines
        192 and 285. Each needs a new test, described under code coverage.
@@ -446,9 +453,9 @@ Known issues
        ``fault_grade`` writes no data of its own and is waived. The ``pwr`` unit
        test runs three seeds into one file, so only the last seed counts.
    * - CI time on two cores not measured in full
-     - The two-core run shared the machine at a load of 25 to 37. ``make test``
-       did not finish inside the measurement, and the other targets of
-       ``.ci/run`` after it were not timed.
+     - The two-core run shared the machine at a load of 25 to 37, and
+       ``make test`` took 3,946 s with three time-outs. ``make mutants`` was
+       stopped before it ended and was not timed.
    * - unit builds near their time limits
      - Under that load the ``acc`` build exceeded the 120 s limit of its script
        three times, with and without the coverage flags' extra files, and

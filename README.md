@@ -115,16 +115,17 @@ exits non-zero if any check failed.
 | transition coverage, 4,096 weighted patterns | 52.40% (same sample, 50.2 to 54.6) | 85%, missed | `make coverage` |
 | weighted over uniform stuck-at | +3.75 points | at least 5, missed | `make coverage` |
 | stuck-at cost of holding at d = 12 (1,024 patterns) | −1.0 points | at most 2 | `make coverage` |
-| `rtl/` line and branch coverage, `lb_field` (31 of 38 tests) | 99.0% of lines, 99.1% of branches | 90% each | `scripts/coverage.py` of `make coverage` |
-| `rtl/` line and branch coverage, `lb_mfg` (same data) | 99.2% of lines, 99.4% of branches | 90% each | `scripts/coverage.py` of `make coverage` |
-| one top-level testbench build, two cores shared by two builds, machine load 25 to 37 | about 10 min | a whole CI run well inside two hours | `.ci/run` |
+| `rtl/` line and branch coverage, `lb_field` (36 of 38 tests) | 99.0% of lines, 99.1% of branches | 90% each | `make coverage` |
+| `rtl/` line and branch coverage, `lb_mfg` (same data) | 99.2% of lines, 99.4% of branches | 90% each | `make coverage` |
+| `make test` on two cores, machine load 25 to 37 | 3,946 s, 39 passed, 4 failed (three time-outs) | a whole CI run well inside two hours | `.ci/run` |
+| one top-level testbench build, two cores shared by two builds, same load | about 10 min | | `.ci/run` |
 | `lb_field` synthesis on ASAP7, slow corner, 600 MHz | 19,560 cells, 2,703 µm², worst setup slack +112 ps | no negative slack | `make synth` |
 
 ## Known issues
 
 The coverage targets are missed (above), the full fault lists were not graded,
 the testbenches carry no `cp_` cover points yet, `make coverage` and the two-core
-CI time were measured on part of the test list only, formal proofs and
+CI time were not measured in full, formal proofs and
 `make pnr` are not set up, and the
 manufacturing build is not synthesized. `doc/verification.rst` keeps the list
 with the reason for each.
