@@ -67,16 +67,33 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  > /dev/null
 	$(HOST_PY) scripts/check_elab.py $(BUILD)/elab/$*.log $* 1
 
-# OpenROAD flow synthesis of the field build on ASAP7 and its timing report
-FLOW_HOME  ?= /opt/orfs/flow
-SYNTH_DIR  := $(abspath $(BUILD)/synth)
-SYNTH_FLOW := $(MAKE) --no-print-directory -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYNTH_DIR) NUM_CORES=2
+# OpenROAD flow on ASAP7, one config and one SDC per build under syn/. make
+# synth maps and times each build before placement, make pnr lays each one out
+# whole in its own work area and checks the routed reports.
+FLOW_HOME ?= /opt/orfs/flow
+NUM_CORES ?= $(shell nproc)
+SYNTH_DIR := $(abspath $(BUILD)/synth)
+PNR_DIR   := $(abspath $(BUILD)/pnr)
+flow_make = $(MAKE) --no-print-directory -C $(2) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/$(1).mk) WORK_HOME=$(2)
 
-synth:
-	@mkdir -p $(SYNTH_DIR)
-	$(SYNTH_FLOW) synth
-	$(SYNTH_FLOW) run RUN_SCRIPT=$(abspath syn/report.tcl) RUN_LOG_NAME_STEM=report
+.PHONY: pnr $(addprefix synth-,$(BUILDS)) $(addprefix pnr-,$(BUILDS))
+
+synth: $(addprefix synth-,$(BUILDS))
+
+$(addprefix synth-,$(BUILDS)): synth-%:
+	@mkdir -p $(SYNTH_DIR)/$*
+	$(call flow_make,$*,$(SYNTH_DIR)/$*) NUM_CORES=2 synth
+	$(call flow_make,$*,$(SYNTH_DIR)/$*) NUM_CORES=2 run \
+	  RUN_SCRIPT=$(abspath syn/report.tcl) RUN_LOG_NAME_STEM=report
+
+pnr: $(addprefix pnr-,$(BUILDS))
+
+$(addprefix pnr-,$(BUILDS)): pnr-%:
+	@mkdir -p $(PNR_DIR)/$*
+	$(call flow_make,$*,$(PNR_DIR)/$*) NUM_CORES=$(NUM_CORES) finish
+	$(call flow_make,$*,$(PNR_DIR)/$*) NUM_CORES=$(NUM_CORES) run \
+	  RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=pnr_report
 
 test: venv
 	$(HOST_PY) scripts/run_tests.py $(TESTS)

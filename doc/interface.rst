@@ -728,9 +728,11 @@ TAP
 ~~~
 
 The TAP is the IEEE 1149.1 state machine on ``tck`` and ``trst_n`` with a
-4-bit instruction register. It enters Test-Logic-Reset on ``trst_n`` low or five
-``tck`` cycles with ``tms`` high, and selects IDCODE there. Capture-IR loads
-0b0101. Instruction codes:
+4-bit instruction register. ``tck`` runs at up to 25 MHz, and ``clk`` must run
+at least ten times faster than ``tck``. The tester changes ``tms`` and ``tdi``
+on the falling edge of ``tck``, and releases ``trst_n`` while ``tms`` is high.
+The TAP enters Test-Logic-Reset on ``trst_n`` low or five ``tck`` cycles with
+``tms`` high, and selects IDCODE there. Capture-IR loads 0b0101. Instruction codes:
 
 .. list-table::
    :header-rows: 1

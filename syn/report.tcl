@@ -2,8 +2,14 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
 # The flow's rewritten 1_synth.sdc drops set_clock_gating_check, so we read
-# the verbatim copy of constraints.sdc
+# the verbatim copy of the build's SDC
 load_design 1_synth.odb 1_2_yosys.sdc
+
+# The mapped netlist has no buffer trees, and the slew of the unbuffered reset
+# net spills into every data path that shares a gate with it. We buffer and
+# size without placement first, as placement will, so that the figures are
+# those of a repaired netlist.
+repair_design -pre_placement
 
 set setup_corner WC
 set hold_corner BC
@@ -137,7 +143,7 @@ foreach line [split [read_file $check_file] "\n"] {
 set stat [read_file $stat_file]
 if {
   ![regexp -line {^\s*([0-9]+)\s+\S+\s+cells$} $stat -> cell_count]
-  || ![regexp {Chip area for module '\\lb_field': ([0-9.]+)} $stat -> area]
+  || ![regexp "Chip area for module '\\\\$::env(DESIGN_NAME)': (\[0-9.\]+)" $stat -> area]
 } {
   error "cell count or area missing from $stat_file"
 }

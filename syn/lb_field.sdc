@@ -28,22 +28,72 @@ set_output_delay -clock clk -min $io_min [all_outputs]
 
 # The CUT clock enables (cut_req.clk_en_core and clk_en_half) feed latch-based
 # gates at the root of the CUT clock tree, which see the edge ahead of the
-# leaf flops. They get 40% of the period to cover that insertion delay.
-set clock_enables [get_ports {cut_req[35] cut_req[34]}]
+# leaf flops. They get 40% of the period to cover that insertion delay. Their
+# port bits are counted from cut_req_t in lb_pkg, so that a change of the
+# struct moves them here too, and a field we cannot find stops the flow.
+proc cut_req_bit { field } {
+  set package [lsearch -inline -glob $::env(VERILOG_FILES) */rtl/lb_pkg.sv]
+  if { $package eq "" } {
+    error "lb_pkg.sv is not among VERILOG_FILES"
+  }
+  set channel [open $package r]
+  set text [read $channel]
+  close $channel
+  if {
+    ![regexp {NUM_CHAINS = ([0-9]+);} $text -> num_chains]
+    || ![regexp {typedef struct packed \{([^\}]*)\} cut_req_t;} $text -> body]
+  } {
+    error "cut_req_t or NUM_CHAINS not found in $package"
+  }
+  set widths {}
+  foreach line [split [string trim $body] "\n"] {
+    if { [regexp {^\s*logic\s+(\S+);$} $line -> name] } {
+      lappend widths [list $name 1]
+    } elseif { [regexp {^\s*logic\s+\[NUM_CHAINS-1:0\]\s+(\S+);$} $line -> name] } {
+      lappend widths [list $name $num_chains]
+    } else {
+      error "unparsed cut_req_t field: $line"
+    }
+  }
+  set bit 0
+  foreach field_width [lreverse $widths] {
+    lassign $field_width name width
+    if { $name eq $field } {
+      if { $width != 1 } {
+        error "cut_req_t.$field is not one bit"
+      }
+      return $bit
+    }
+    incr bit $width
+  }
+  error "cut_req_t has no field $field"
+}
+
+set clock_enables [get_ports [list "cut_req\[[cut_req_bit clk_en_core]\]" \
+  "cut_req\[[cut_req_bit clk_en_half]\]"]]
+if { [llength $clock_enables] != 2 } {
+  error "clock enable ports not found"
+}
 set_output_delay -clock clk -max [expr {0.40 * $clk_period}] $clock_enables
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 3.9 [all_outputs]
 
 # Reset
-# rst_n only reaches the asynchronous pins of lb_rst_sync. The synchronized
-# reset (u_core.rst_sync_n) drives the asynchronous pins of every flop and two
-# data loads (pready and the APB transfer qualifier). Before placement that net
-# is one unbuffered driver with about 3,000 loads, so we cut every path through
-# it and time data pins only. Recovery, removal and the two data loads must be
-# timed again once the reset tree is built.
+# rst_n is asynchronous and only reaches the asynchronous pins of lb_rst_sync,
+# which releases it in step with clk, so paths from the port are cut. The
+# output flop of lb_rst_sync drives the asynchronous pins of every clk flop and
+# two data loads (pready and the APB transfer qualifier). Up to placement that
+# net has about 3,000 loads on one driver, so we cut every path from that flop
+# there. reset_timing.tcl drops this false path before clock tree synthesis,
+# and recovery, removal and the two data loads are timed from then on.
 set_false_path -from [get_ports rst_n]
-set_false_path -through [get_nets u_core.rst_sync_n]
+
+set reset_flop [get_cells u_core.u_rst_sync.rst_out_n*]
+if { [llength $reset_flop] != 1 } {
+  error "reset synchronizer output flop not found"
+}
+set_false_path -from $reset_flop
 
 # PMU handshake
 # pmu_gnt and pmu_abort are asynchronous, and each goes straight into the first
