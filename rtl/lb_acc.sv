@@ -1,7 +1,7 @@
 // Register file with an APB4 slave and, in the manufacturing build, a second
-// port for JTAG. Every APB access completes in its access phase, so decode,
-// read data and error are combinational from the request and the registers. A
-// JTAG access is served in a cycle with no APB access phase, chosen one cycle
+// port for JTAG. Every APB access completes in its access phase, so read data
+// and error are combinational from the registers and an address that was
+// registered in the cycle before the access. A JTAG access is served in a cycle with no APB access phase, chosen one cycle
 // ahead from the APB setup phase, and then goes through the same decode and
 // rules. While a run is busy only CTRL can be written, and a START write is
 // taken only when lb_seq says it can win.
@@ -104,6 +104,9 @@ module lb_acc
 
   // Selected access, APB or JTAG
   logic                                     jtag_slot;
+  logic                                     jtag_slot_next;
+  logic     [   APB_ADDR_W-1:0]             addr_next;
+  logic     [   APB_ADDR_W-1:0]             addr_q;
   logic                                     access;
   logic                                     write;
   logic     [   APB_ADDR_W-1:0]             addr;
@@ -166,16 +169,28 @@ module lb_acc
       end
     end
 
-    assign jtag_slot  = jtag_slot_q;
-    assign jtag_start = jtag_start_q;
+    assign jtag_slot      = jtag_slot_q;
+    assign jtag_slot_next = slot_next;
+    assign jtag_start     = jtag_start_q;
   end else begin : g_no_jtag_slot
-    assign jtag_slot  = 1'b0;
-    assign jtag_start = 1'b0;
+    assign jtag_slot      = 1'b0;
+    assign jtag_slot_next = 1'b0;
+    assign jtag_start     = 1'b0;
+  end
+
+  // Access address, one cycle ahead. APB holds paddr from the setup phase
+  // through the access phase, and the JTAG address is held while the slot is
+  // pending, so the decode can start at a flop. The flop has no reset because
+  // a setup phase may fall in the last cycle of a reset.
+  assign addr_next = jtag_slot_next ? {jtag_addr, 2'b00} : paddr;
+
+  always_ff @(posedge clk) begin
+    addr_q <= addr_next;
   end
 
   assign access         = transfer || jtag_slot;
   assign write          = jtag_slot ? jtag_write : pwrite;
-  assign addr           = jtag_slot ? {jtag_addr, 2'b00} : paddr;
+  assign addr           = addr_q;
   assign wdata          = jtag_slot ? jtag_wdata : pwdata;
   assign strb           = jtag_slot ? '1 : pstrb;
   assign start_ok       = jtag_slot ? jtag_start_ok : apb_start_ok;
