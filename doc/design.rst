@@ -190,3 +190,87 @@ so one access is in flight at a time, which is all a JTAG scan can issue. A
 ``clk``-domain reset sets a flag that crosses to ``tck`` and turns the access
 in flight into an abandoned one, and the ``clk`` side then ignores the request
 until it has seen it low.
+
+Physical design
+---------------
+
+Each build is laid out whole in the OpenROAD flow on ASAP7 from its own config
+and SDC in ``syn/`` (``lb_field.mk`` with ``lb_field.sdc``, ``lb_mfg.mk`` with
+``lb_mfg.sdc``). The core is square at 45% utilization with a 2 µm margin, and
+placement aims at a density of 0.60. ``make synth`` stops after synthesis and
+times the netlist with ``syn/report.tcl``. ``make pnr`` runs the flow through
+routing and the final report in ``build/pnr/<build>`` and then checks the
+result with ``syn/pnr_report.tcl``, which fails on a missing report, a router
+DRC violation, an unrouted net, an unconstrained endpoint or a negative setup or
+hold slack at either corner. Its ``NUM_CORES`` defaults to the cores of the
+machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - clock or ports
+     - constraint
+   * - ``clk``
+     - 1,667 ps (600 MHz)
+   * - ``tck`` (``lb_mfg``)
+     - 40,000 ps (25 MHz)
+   * - every other input and output
+     - maximum delay 30% of the ``clk`` period, minimum delay 0
+   * - ``cut_req.clk_en_core``, ``cut_req.clk_en_half``
+     - maximum output delay 40% of the period, for the CUT clock-gate insertion delay
+   * - ``tms``, ``tdi``, ``trst_n``
+     - maximum input delay 50% of the ``tck`` period (the tester drives on the
+       falling edge), minimum 0
+   * - ``tdo``, ``tdo_en``
+     - maximum output delay 30% of the ``tck`` period, minimum 0
+
+The clock-enable ports are found by counting the fields of ``cut_req_t`` in
+``lb_pkg`` when the SDC is read, so a change of the struct moves them too, and a
+field that cannot be found stops the flow. Every timing exception and its
+reason:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - exception
+     - reason
+   * - false path from ``rst_n``
+     - The port is asynchronous and reaches only ``lb_rst_sync``.
+   * - false path from the output flop of ``lb_rst_sync``, up to placement
+     - Until placement buffers it, the synchronized reset is one driver with
+       about 3,000 loads. ``syn/reset_timing.tcl`` drops the exception before
+       clock tree synthesis, so recovery, removal and the two data loads
+       (``pready`` and the APB transfer qualifier) are timed after it.
+   * - false path from ``trst_n``
+     - ``trst_n`` is released while ``tms`` is high. In Test-Logic-Reset with
+       ``tms`` high every ``tck`` flop of the TAP and the bridge loads its
+       reset value, except the first stages of the synchronizers, which
+       resolve like any other sample. A release near either edge of ``tck``
+       is therefore harmless.
+   * - ``pmu_gnt``, ``pmu_abort``: maximum delay of one ``clk`` period, hold cut
+     - Both are asynchronous and enter an ``lb_sync`` each. The abort bound
+       already allows one missed edge.
+   * - ``clk`` and ``tck`` asynchronous, every path between them bounded to one
+       ``clk`` period without clock latency, hold cut
+     - The tester's clock has no phase relation to ``clk``. The crossings are
+       the REGACC handshake and the STATUS bits, each into an ``lb_sync`` or a
+       register loaded only after the synchronized handshake says that its
+       source is stable, and the bound keeps that source settled within the
+       two synchronizer stages. Hold has no meaning between unrelated edges.
+   * - clock gating check of 50 ps setup and 10 ps hold on the datapath gate
+     - The latch and the AND of ``lb_clk_gate`` are separate cells and can see
+       different clock skew. The flow rewrites the SDC after each stage with
+       ``write_sdc``, which drops the check, so ``syn/gating_check.tcl`` applies
+       it again before every stage that repairs or reports timing.
+
+``make synth`` buffers and sizes the mapped netlist without placement
+(``repair_design -pre_placement``) before it times it, because the slew of the
+unbuffered reset net otherwise spills into every data path that shares a gate
+with it.
+
+APB reads have no wait state, so the read path runs from an input through the
+register decode to ``prdata`` in one cycle. ``lb_acc`` registers the access
+address one cycle ahead (APB holds ``paddr`` from the setup phase on), which
+takes the input delay off the decode.

@@ -177,6 +177,42 @@ Coverage figures are from a fixed random sample of 2,000 faults of the
 collapsed lists, with 95% confidence intervals. A full stuck-at list takes
 about three hours of one core and was not run.
 
+Layout
+------
+
+``make pnr`` lays each build out whole in the OpenROAD flow on ASAP7 (the
+constraints are described in the design document, section Physical design) and
+``syn/pnr_report.tcl`` reads the routed result. Slack is taken after routing
+with the extracted parasitics, at the slow (WC) and fast (BC) corners, with
+``clk`` at 600 MHz and ``tck`` at 25 MHz. The wall times below were taken on a
+shared machine with a load of 25 to 35 on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - figure
+     - ``lb_mfg``
+     - ``lb_field``
+   * - stage reached
+     - clock tree synthesis (``make pnr``, routing not finished)
+     - global routing, first layout before the ``lb_acc`` address register
+   * - instances (taps and hold buffers included), area
+     - 29,513, 3,699 µm²
+     - 24,412, 3,032 µm²
+   * - worst setup slack, both corners
+     - −3.6 ps (APB read path to ``prdata``)
+     - −9.1 ps (APB read path to ``prdata``)
+   * - worst hold slack, both corners
+     - +0.6 ps
+     - +23.0 ps
+   * - router DRC violations, unrouted nets
+     - not measured
+     - not measured
+   * - cores, wall time to the stage above
+     - 3, 58 min
+     - 3, 98 min
+
 Known issues
 ------------
 
@@ -201,9 +237,20 @@ Known issues
      - About three hours of one core; only the 2,000-fault samples were run.
    * - coverage and formal targets
      - Line and branch coverage and SymbiYosys proofs are not set up.
-   * - ``make pnr``
-     - Not set up. ``make synth`` times the synthesized netlist before
-       placement only, and the manufacturing build is not synthesized yet.
+   * - ``make pnr`` of ``lb_mfg`` not finished
+     - The layout reached clock tree synthesis with a worst setup slack of
+       −3.6 ps on the APB read path (``addr`` register of ``lb_acc``, clock
+       insertion delay 292 ps, decode and read multiplexer to ``prdata``) and
+       +0.6 ps of hold. Routing, the DRC and unrouted counts and the routed
+       slack per corner have not been measured.
+   * - ``make pnr`` of ``lb_field`` not run with the current RTL
+     - The only layout of ``lb_field`` predates the ``lb_acc`` address
+       register and the current SDC. It reached global routing at −9.1 ps of
+       setup slack on the same read path. The next step for that path is to
+       register a one-hot word select in the setup phase, so that the access
+       phase only has the AND-OR of the read multiplexer.
+   * - ``make synth`` not repeated after the ``lb_acc`` change
+     - Its last figures are of the netlist before the change.
    * - RAM X in the fault grader
      - The grader is two-valued and holds the RAM outputs at zero, which is
        optimistic for faults that reach the masked chains' logic.

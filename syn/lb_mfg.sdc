@@ -119,16 +119,19 @@ set_load 3.9 [all_outputs]
 # which releases it in step with clk, so paths from the port are cut. The
 # output flop of lb_rst_sync drives the asynchronous pins of every clk flop and
 # two data loads (pready and the APB transfer qualifier). Up to placement that
-# net has about 3,000 loads on one driver, so we cut every path from that flop
-# there. reset_timing.tcl drops this false path before clock tree synthesis,
-# and recovery, removal and the two data loads are timed from then on.
+# net has about 3,000 loads on one driver, so we cut every path through the
+# flop's output there. reset_timing.tcl drops this false path before clock tree
+# synthesis, and recovery, removal and the two data loads are timed from then
+# on. It names a pin, so that write_sdc cannot merge it with the false paths
+# from ports.
 set_false_path -from [get_ports rst_n]
 
-set reset_flop [get_cells u_core.u_rst_sync.rst_out_n*]
-if { [llength $reset_flop] != 1 } {
-  error "reset synchronizer output flop not found"
+set reset_out [get_pins -of_objects [get_cells u_core.u_rst_sync.rst_out_n* \
+  -filter "ref_name =~ DFF*"] -filter "direction == output"]
+if { [llength $reset_out] != 1 } {
+  error "reset synchronizer output not found"
 }
-set_false_path -from $reset_flop
+set_false_path -through $reset_out
 
 # PMU handshake
 # pmu_gnt and pmu_abort are asynchronous, and each goes straight into the first

@@ -79,7 +79,8 @@ if { $check_text ne "" } {
 }
 
 # The synchronized reset is timed after CTS
-set reset_paths [find_timing_paths -from [get_cells u_core.u_rst_sync.rst_out_n*] -path_delay max]
+set reset_flop [get_cells u_core.u_rst_sync.rst_out_n* -filter "ref_name =~ DFF*"]
+set reset_paths [find_timing_paths -from $reset_flop -path_delay max]
 if { [llength $reset_paths] == 0 } {
   error "no timed path from the reset synchronizer"
 }

@@ -81,7 +81,8 @@ missing file, a crash or a time-out is a failure.
 | `make const` | regenerates `rtl/lb_const_pkg.sv` with `scripts/gen_const.py` (galois checks every polynomial) |
 | `make golden` | regenerates the POST golden signatures from the reference model |
 | `make netlist`, `make netlist-check`, `make xreach` | the CUT gate netlist in kyupy: signatures and X reach |
-| `make synth` | ASAP7 synthesis of `lb_field` in the OpenROAD flow and its slow-corner timing at 600 MHz |
+| `make synth` | ASAP7 synthesis of each build in the OpenROAD flow (`build/synth/<build>`) and its timing before placement at 600 MHz |
+| `make pnr` | layout of each build whole in the OpenROAD flow (`build/pnr/<build>`), checked by `syn/pnr_report.tcl`; `NUM_CORES` defaults to `nproc` |
 | `make toggles` | mean CUT toggles per shift cycle with holding off and on |
 | `make coverage` | stuck-at and transition fault grading of the CUT netlist on a fixed fault sample |
 | `make format-check` | fails if an `rtl/*.sv` file differs from `verible-verilog-format` output |
@@ -113,10 +114,14 @@ and each mutant. It exits non-zero if any of them failed.
 | weighted over uniform stuck-at | +3.75 points | at least 5, missed | `make coverage` |
 | stuck-at cost of holding at d = 12 (1,024 patterns) | −1.0 points | at most 2 | `make coverage` |
 | `lb_field` synthesis on ASAP7, slow corner, 600 MHz | 19,560 cells, 2,703 µm², worst setup slack +112 ps | no negative slack | `make synth` |
+| `lb_mfg` layout on ASAP7, `clk` 600 MHz, `tck` 25 MHz, both corners | after clock tree synthesis: 29,513 instances, 3,699 µm², worst setup −3.6 ps, worst hold +0.6 ps; routing not finished (3 cores, 58 min to that stage) | every net routed, no DRC violation, no negative slack | `make pnr` |
+| `lb_field` layout, same clocks | first layout, before the current `lb_acc` and SDC: after global routing 24,412 instances, 3,032 µm², worst setup −9.1 ps, worst hold +23.0 ps (3 cores, 98 min) | as above | `make pnr` |
 
 ## Known issues
 
 The coverage targets are missed (above), the full fault lists were not graded,
-line and branch coverage, formal proofs and `make pnr` are not set up, and the
-manufacturing build is not synthesized. `doc/verification.rst` keeps the list
+and line and branch coverage and formal proofs are not set up. `make pnr` lays
+out both builds whole, but neither layout has been routed to the end with the
+current RTL, and the APB read path to `prdata` still misses setup by a few
+picoseconds after clock tree synthesis. `doc/verification.rst` keeps the list
 with the reason for each.
