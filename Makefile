@@ -123,12 +123,24 @@ netlist-check: netlist
 xreach: netlist
 	$(PYTHON) dv/netlist/xreach.py
 
-# Stuck-at and transition fault coverage of the CUT netlist on logged patterns, outside make test
-.PHONY: coverage
-coverage: netlist
+# Stuck-at and transition fault grading of the CUT netlist on logged patterns, outside make
+# test: a fixed fault sample (faults) or the full collapsed lists over JOBS processes
+FAULT_PKGS := kyupy==0.0.5 numba==0.68.1 python-sat==1.9.dev24
+JOBS       ?= $(shell nproc)
+
+.PHONY: faults faults-full
+
+$(VENV)/.faults: $(VENV)/.installed
+	$(PYTHON) -m pip install --quiet --disable-pip-version-check $(FAULT_PKGS)
+	touch $@
+
+faults: $(VENV)/.faults netlist
 	PYTHON=$(PYTHON) bash dv/fault/run.sh weighted
 	PYTHON=$(PYTHON) bash dv/fault/run.sh uniform
 	PYTHON=$(PYTHON) bash dv/fault/run.sh hold
+
+faults-full: $(VENV)/.faults netlist
+	JOBS=$(JOBS) PYTHON=$(PYTHON) bash dv/fault/run.sh full
 
 # CUT flop toggles per shift edge with holding off and on, outside make test
 .PHONY: toggles

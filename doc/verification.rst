@@ -67,6 +67,23 @@ folds into the MISR and compares every signature bit for bit
 from the RAM over every capture up to 4 core and 4 half pulses and checks that
 the chains reached are contained in ``x_source_chains``.
 
+Fault grading
+-------------
+
+``make faults`` and ``make faults-full`` grade stuck-at and launch-on-capture
+transition faults of the CUT netlist on the patterns that the RTL logged. The
+simulation is three-valued with the RAM read data X, so a fault effect that
+shows only through an X is no detection. Transition faults are graded on every
+pair of consecutive pulses within one domain, and a captured effect must reach
+an observed cell through the rest of the window. ``dv/fault/README.rst`` gives
+the fault models, the cause classes and the proofs.
+
+A fault leaves the denominator only when it is proven untestable, either tied
+by structural constant propagation from the test-mode inputs or redundant by a
+SAT proof on one frame with every flop free. Both figures are reported, and the
+targets are set against the coverage over every fault, because the requirement
+asks for the coverage in kyupy of the fault list and gives no exclusions.
+
 The X invariant is also checked in 4-state simulation (``dv/xcheck``): Yosys
 converts the RTL of ``lb_field`` to a plain netlist, which Icarus runs with the
 CUT model for a run of 4 core and 4 half pulses, asserting that the MISR never
@@ -116,7 +133,9 @@ seeds.
    * - ``netlist_sig_default``, ``netlist_sig_mixed``, ``xreach``
      - RTL signatures against the kyupy netlist, and the X reach
    * - ``fault_grade``
-     - the fault grader runs on a small sample and agrees with kyupy's own
+     - the fault grader grades 300 stuck-at and 300 transition faults on 64
+       POST patterns with proofs, its good machine agrees with kyupy's
+       four-valued simulation, and its stuck-at verdicts with kyupy's own
        fault injection
    * - ``tap_states``, ``regacc``, ``jtag_start``, ``comp_default``, ``comp_mixed``, ``mode_switch``
      - the manufacturing build over JTAG and the tester channels

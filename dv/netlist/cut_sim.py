@@ -76,6 +76,22 @@ def load_circuit(netlist):
     return circuit
 
 
+def scan_model(netlist, sims, m=4):
+    """ScanModel of the netlist, cached as a pickle, because building kyupy's simulator and
+    tracing the chains take minutes."""
+    netlist = Path(netlist)
+    cache = netlist.with_suffix(f".model{sims}m{m}.pkl")
+    if cache.is_file() and cache.stat().st_mtime >= netlist.stat().st_mtime:
+        with open(cache, "rb") as handle:
+            return pickle.load(handle)
+    model = ScanModel(load_circuit(netlist), sims, m)
+    partial = cache.with_suffix(f".{os.getpid()}.tmp")
+    with open(partial, "wb") as handle:
+        pickle.dump(model, handle)
+    partial.replace(cache)
+    return model
+
+
 def pack(bits):
     """Boolean array with patterns on the last axis into kyupy's bit-parallel bytes."""
     return np.packbits(np.asarray(bits, dtype=np.uint8), axis=-1, bitorder="little")

@@ -27,10 +27,14 @@
     return prog;
   endfunction
 
-  // +netlist=default|mixed, +patterns=P and +intervals=I override the counts
+  // +netlist=default|mixed, +patterns=P and +intervals=I override the counts, +hold=off|on
+  // sets the hold density to zero or to that of the POST program, and +weights=uniform puts
+  // every chain on weight 1/2
   task automatic netlist_run();
     lb_prog_t prog;
     string kind;
+    string hold;
+    string weights;
     int unsigned count;
     if (!$value$plusargs("netlist=%s", kind)) kind = "default";
     prog = CFG.post;
@@ -38,6 +42,18 @@
     else sb.check(kind == "default", 0, $sformatf("unknown netlist run %s", kind));
     if ($value$plusargs("patterns=%d", count)) prog.patterns = PATTERN_W'(count);
     if ($value$plusargs("intervals=%d", count)) prog.intervals = 4'(count);
+    if ($value$plusargs("hold=%s", hold)) begin
+      sb.check(hold == "off" || hold == "on", 0, $sformatf("unknown hold switch %s", hold));
+      prog.hold_density = hold == "off" ? DENSITY_W'(0) : CFG.post.hold_density;
+    end
+    if ($value$plusargs("weights=%s", weights)) begin
+      sb.check(weights == "uniform" || weights == "post", 0,
+               $sformatf("unknown weights %s", weights));
+      if (weights == "uniform") begin
+        prog.weight_plane = LB_PROG_DEFAULT.weight_plane;
+        prog.run_length = LB_PROG_DEFAULT.run_length;
+      end
+    end
     sb.check(config_error(prog, CFG) == ERR_NONE, 0, "netlist run program is refused");
     sb.check(!CFG.post_enable, 0, "netlist_run needs the build without POST");
     watchdog_limit = run_cycles(prog) + 100_000;

@@ -83,7 +83,8 @@ missing file, a crash or a time-out is a failure.
 | `make netlist`, `make netlist-check`, `make xreach` | the CUT gate netlist in kyupy: signatures and X reach |
 | `make synth` | ASAP7 synthesis of `lb_field` in the OpenROAD flow and its slow-corner timing at 600 MHz |
 | `make toggles` | mean CUT toggles per shift cycle with holding off and on |
-| `make coverage` | stuck-at and transition fault grading of the CUT netlist on a fixed fault sample |
+| `make faults` | stuck-at and transition fault grading of the CUT netlist on a fixed 2,000-fault sample, weighted against uniform patterns and hold off against hold on, at 4,096 patterns |
+| `make faults-full` | the full collapsed stuck-at and transition lists, spread over `JOBS` processes (default `nproc`), outside CI |
 | `make format-check` | fails if an `rtl/*.sv` file differs from `verible-verilog-format` output |
 
 A subset of the tests can be run with `make test TESTS="occ stim"`. The number
@@ -92,7 +93,8 @@ Everything is built under `build/`.
 
 The tools are Verilator 5.052, Icarus Verilog 13, Yosys 0.69 with `read_slang`,
 slang, Verible and the OpenROAD flow with its ASAP7 platform. `make venv` makes
-the Python environment in `build/venv` with galois, kyupy and numba from PyPI.
+the Python environment in `build/venv` with galois from PyPI, and the fault
+targets add kyupy, numba and python-sat (the SAT solver of the redundancy proofs).
 
 `.ci/run` is the continuous-integration script. It installs the Debian packages
 of any tool that is missing and the Python environment, runs `make lint`,
