@@ -175,26 +175,87 @@ Measured figures
      - 0.43 (POST weights), 0.46 (uniform)
      -
      - ``make toggles``
-   * - stuck-at coverage, 4,096 POST patterns
+   * - stuck-at coverage, 4,096 POST patterns, every fault
      - 87.05% (85.5 to 88.5)
      - 95%
-     - ``make coverage`` (2,000-fault sample)
-   * - transition coverage, same patterns
+     - ``make faults`` (2,000-fault sample)
+   * - same without proven-untestable faults (96 tied, 5 by SAT)
+     - 91.68% (90.4 to 92.8)
+     -
+     - ``make faults`` (2,000-fault sample)
+   * - transition coverage, same patterns, every fault
      - 52.40% (50.2 to 54.6)
      - 85%
-     - ``make coverage`` (2,000-fault sample)
-   * - stuck-at coverage, 4,096 uniform patterns
-     - 83.30% (81.6 to 84.9)
-     - weighted at least 5 points higher
-     - ``make coverage`` (2,000-fault sample)
-   * - stuck-at cost of holding at d = 12, 1,024 patterns
-     - −1.0 points (−3.3 to +1.3)
+     - ``make faults`` (2,000-fault sample)
+   * - same without proven-untestable faults (180 tied, 81 by SAT)
+     - 60.26% (57.9 to 62.5)
+     -
+     - ``make faults`` (2,000-fault sample)
+   * - stuck-at coverage, 4,096 uniform patterns without holding
+     - 83.55% (81.9 to 85.1)
+     -
+     - ``make faults`` (2,000-fault sample)
+   * - weighted over uniform stuck-at
+     - +3.50 points (+2.2 to +4.8)
+     - at least 5 points
+     - ``make faults`` (2,000-fault sample)
+   * - stuck-at cost of holding at d = 12, 4,096 patterns
+     - −1.00 points (−1.97 to −0.03)
      - at most 2 points
-     - ``make coverage`` (2,000-fault sample)
+     - ``make faults`` (2,000-fault sample)
+   * - full collapsed lists
+     - not completed, see the known issues
+     -
+     - ``make faults-full``
 
-Coverage figures are from a fixed random sample of 2,000 faults of the
-collapsed lists, with 95% confidence intervals. A full stuck-at list takes
-about three hours of one core and was not run.
+Coverage figures come from a fixed random sample of 2,000 faults of the
+collapsed lists (seed 1), with 95% Wilson intervals, and a difference of two
+runs is graded on the same faults with the interval of a paired difference. The
+target is set against the coverage over every fault. The hold cost is the
+coverage with holding off minus that with holding on, so a negative cost means
+that holding detected more faults.
+
+The undetected faults of the 4,096 POST patterns split as follows (2,000-fault
+samples, ``make faults``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - class
+     - stuck-at
+     - transition
+     - proven untestable (stuck-at and transition)
+   * - tied by test-mode constants
+     - 96
+     - 180
+     - all, by constant propagation
+   * - no structural path to an observed cell
+     - 2
+     - 3
+     - 2 and 3 by SAT
+   * - cross-domain only
+     - 0
+     - 76
+     - 76 by SAT
+   * - never excited
+     - 17
+     - 422
+     - none
+   * - excited but not propagated
+     - 144
+     - 271
+     - 3 and 2 by SAT
+   * - undetected in all
+     - 259
+     - 952
+     - 101 and 261
+
+Of the 158 undetected stuck-at faults that are neither tied nor proven, 64
+showed a one-frame test in simulation (their effect reached a useful flop but
+not an observed cell by the end of the window) and 94 have one by SAT, so they
+are random-pattern resistant rather than redundant. The never-excited class is
+where weight sets chosen for the CUT would help first.
 
 Known issues
 ------------
@@ -206,23 +267,33 @@ Known issues
    * - issue
      - reason
    * - stuck-at coverage 87.05% against 95%
-     - First measurement. The weight sets are hand-made, and no procedure that
-       chooses them for the CUT model exists yet. 113 of the 259 undetected
-       sampled faults sit on lines that never take the opposite value in test
-       mode.
+     - The weight sets are hand-made, and no procedure that chooses them for
+       the CUT model exists yet. Of the 259 undetected sampled faults, 96 are
+       tied by the test-mode constants, 17 were never excited and 144 were
+       excited but not propagated.
    * - transition coverage 52.40% against 85%
-     - As above, measured with 2 core and 2 half pulses.
-   * - weighted over uniform +3.75 points against 5
+     - As above, measured with 2 core and 2 half pulses, so each domain has
+       one launch and capture pair. 422 of the 952 undetected sampled faults
+       never made a transition.
+   * - weighted over uniform +3.50 points against 5
      - As above.
-   * - hold cost measured at 1,024 patterns only
-     - The netlist test has no switch for holding or uniform weights yet.
-   * - full fault lists not graded
-     - About three hours of one core; only the 2,000-fault samples were run.
+   * - full fault lists
+     - ``make faults-full`` was started with ``JOBS=4`` on a machine shared with
+       other runs (load about 32 on 8 cores) and had not finished when these
+       figures were written. The sampled grade runs at about 2,000 stuck-at
+       faults in 4 minutes of one process on that machine, which puts the full
+       lists at several hours of four processes there.
    * - coverage and formal targets
      - Line and branch coverage and SymbiYosys proofs are not set up.
    * - ``make pnr``
      - Not set up. ``make synth`` times the synthesized netlist before
        placement only, and the manufacturing build is not synthesized yet.
-   * - RAM X in the fault grader
-     - The grader is two-valued and holds the RAM outputs at zero, which is
-       optimistic for faults that reach the masked chains' logic.
+   * - one-frame redundancy proofs
+     - A fault is proven redundant only when no state of one frame lets it
+       reach a useful flop, and a transition proof ignores the launch
+       condition. A fault that the run can never test but that has a one-frame
+       test stays in the denominator, so the figure without proven-untestable
+       faults is a lower bound of the testable coverage.
+   * - chain outputs not observed by the grader
+     - Only the scan cells are observed, so faults on the output gating behind
+       the last cell of a chain count as undetected.

@@ -777,7 +777,7 @@ def grade_log(args, kind, check, log, model, net, faults, listed):
         return None
     CONTEXT.update(net=net, model=model, run=run, faults=faults, kind=kind, total=total,
                    batch=args.batch, ram=ZERO if args.ram == "zero" else UNKNOWN)
-    chunks = split(list(range(len(faults))), max(1, args.jobs * 4))
+    chunks = split(list(range(len(faults))), max(args.jobs * 4, len(faults) // 5000))
     outcome = np.zeros(len(faults), dtype=np.int64)
     excited = np.zeros(len(faults), dtype=bool)
     done = 0

@@ -81,7 +81,10 @@ def scan_model(netlist, sims, m=4):
     tracing the chains take minutes."""
     netlist = Path(netlist)
     cache = netlist.with_suffix(f".model{sims}m{m}.pkl")
-    if cache.is_file() and cache.stat().st_mtime >= netlist.stat().st_mtime:
+    source = netlist.with_suffix(".pkl")
+    if not source.is_file():
+        source = netlist
+    if cache.is_file() and cache.stat().st_mtime >= source.stat().st_mtime:
         with open(cache, "rb") as handle:
             return pickle.load(handle)
     model = ScanModel(load_circuit(netlist), sims, m)

@@ -110,15 +110,18 @@ and each mutant. It exits non-zero if any of them failed.
 | interval signatures, RTL against the kyupy netlist and fold model | bit for bit on every interval checked | bit for bit | `make netlist-check`, `make test TESTS="netlist_sig_default netlist_sig_mixed"` |
 | chains that can capture an X (4 core then 4 half pulses) | 20 and 21, equal to `x_source_chains` | contained | `make xreach` |
 | mean CUT toggles per shift cycle, hold on (d = 12) against hold off | 27.6% | at most 30% | `make toggles` |
-| stuck-at coverage, 4,096 weighted patterns | 87.05% (2,000-fault sample, 85.5 to 88.5) | 95%, missed | `make coverage` |
-| transition coverage, 4,096 weighted patterns | 52.40% (same sample, 50.2 to 54.6) | 85%, missed | `make coverage` |
-| weighted over uniform stuck-at | +3.75 points | at least 5, missed | `make coverage` |
-| stuck-at cost of holding at d = 12 (1,024 patterns) | −1.0 points | at most 2 | `make coverage` |
+| stuck-at coverage, 4,096 weighted patterns, over every fault (set against the target) | 87.05% (1,741 of a 2,000-fault sample, 85.5 to 88.5) | 95%, missed | `make faults` |
+| same without the 101 sampled faults proven untestable (96 tied, 5 redundant by SAT) | 91.68% (1,741 of 1,899, 90.4 to 92.8) | | `make faults` |
+| transition coverage, 4,096 weighted patterns, pairs (1, 2) of 2 core and 2 half pulses, over every fault (set against the target) | 52.40% (1,048 of a 2,000-fault sample, 50.2 to 54.6) | 85%, missed | `make faults` |
+| same without the 261 sampled faults proven untestable (180 tied, 81 redundant by SAT) | 60.26% (1,048 of 1,739, 57.9 to 62.5) | | `make faults` |
+| weighted over uniform stuck-at, same sample | +3.50 points (+2.2 to +4.8) | at least 5, missed | `make faults` |
+| stuck-at cost of holding at d = 12, 4,096 patterns, same sample | −1.00 points (−1.97 to −0.03), so holding gains coverage | at most 2 | `make faults` |
+| full collapsed lists (365,966 stuck-at, 501,652 transition faults) | not completed, see the known issues | | `make faults-full` |
 | `lb_field` synthesis on ASAP7, slow corner, 600 MHz | 19,560 cells, 2,703 µm², worst setup slack +112 ps | no negative slack | `make synth` |
 
 ## Known issues
 
-The coverage targets are missed (above), the full fault lists were not graded,
-line and branch coverage, formal proofs and `make pnr` are not set up, and the
-manufacturing build is not synthesized. `doc/verification.rst` keeps the list
+The coverage targets are missed (above), the full fault lists have not finished a grade, line and branch coverage,
+formal proofs and `make pnr` are not set up, and the manufacturing build is not
+synthesized. `doc/verification.rst` keeps the list
 with the reason for each.
