@@ -75,8 +75,8 @@ transition faults of the CUT netlist on the patterns that the RTL logged. The
 simulation is three-valued with the RAM read data X, so a fault effect that
 shows only through an X is no detection. Transition faults are graded on every
 pair of consecutive pulses within one domain, and a captured effect must reach
-an observed cell through the rest of the window. ``dv/fault/README.rst`` gives
-the fault models, the cause classes and the proofs.
+an observed cell through the rest of the window. The fault grading notes in
+``dv/fault`` give the fault models, the cause classes and the proofs.
 
 A fault leaves the denominator only when it is proven untestable, either tied
 by structural constant propagation from the test-mode inputs or redundant by a
@@ -203,8 +203,8 @@ Measured figures
      - −1.00 points (−1.97 to −0.03)
      - at most 2 points
      - ``make faults`` (2,000-fault sample)
-   * - full collapsed lists
-     - not completed, see the known issues
+   * - full collapsed lists (365,966 stuck-at, 501,652 transition faults)
+     - not graded, see the known issues
      -
      - ``make faults-full``
 
@@ -278,11 +278,15 @@ Known issues
    * - weighted over uniform +3.50 points against 5
      - As above.
    * - full fault lists
-     - ``make faults-full`` was started with ``JOBS=4`` on a machine shared with
-       other runs (load about 32 on 8 cores) and had not finished when these
-       figures were written. The sampled grade runs at about 2,000 stuck-at
-       faults in 4 minutes of one process on that machine, which puts the full
-       lists at several hours of four processes there.
+     - Not graded. ``make faults-full`` was started with ``JOBS=4`` at nice 10
+       on a machine shared with other runs (load about 32 on 8 cores), its
+       workers got under a tenth of a core each, and it was stopped unfinished.
+       A 4,000-fault sample of either list takes about 23 s of processor time
+       on that machine (setup included), which puts the simulation of the full
+       lists near 35 minutes (stuck-at) and 50 minutes (transition) of one
+       core. The SAT proofs are the long part of the transition list, because
+       about a third of its undetected faults have no one-frame test in
+       simulation and go to the solver.
    * - coverage and formal targets
      - Line and branch coverage and SymbiYosys proofs are not set up.
    * - ``make pnr``

@@ -116,12 +116,12 @@ and each mutant. It exits non-zero if any of them failed.
 | same without the 261 sampled faults proven untestable (180 tied, 81 redundant by SAT) | 60.26% (1,048 of 1,739, 57.9 to 62.5) | | `make faults` |
 | weighted over uniform stuck-at, same sample | +3.50 points (+2.2 to +4.8) | at least 5, missed | `make faults` |
 | stuck-at cost of holding at d = 12, 4,096 patterns, same sample | −1.00 points (−1.97 to −0.03), so holding gains coverage | at most 2 | `make faults` |
-| full collapsed lists (365,966 stuck-at, 501,652 transition faults) | not completed, see the known issues | | `make faults-full` |
+| full collapsed lists (365,966 stuck-at, 501,652 transition faults) | not graded, stopped unfinished on a loaded machine | | `make faults-full` |
 | `lb_field` synthesis on ASAP7, slow corner, 600 MHz | 19,560 cells, 2,703 µm², worst setup slack +112 ps | no negative slack | `make synth` |
 
 ## Known issues
 
-The coverage targets are missed (above), the full fault lists have not finished a grade, line and branch coverage,
-formal proofs and `make pnr` are not set up, and the manufacturing build is not
-synthesized. `doc/verification.rst` keeps the list
-with the reason for each.
+The coverage targets are missed (above), the full fault lists have not been
+graded, line and branch coverage, formal proofs and `make pnr` are not set up,
+and the manufacturing build is not synthesized. `doc/verification.rst` keeps the
+list with the reason for each.
