@@ -112,15 +112,17 @@ the rows marked R.
        never sees most codes.
      - medium
      - A per-chain hold enable lets chains with such structures be excluded.
-     - ``stim`` (hold enable), ``make coverage`` (hold cost on a fault sample)
+     - ``stim`` (hold enable), ``make faults`` (hold cost on a fault sample
+       at 4,096 patterns)
    * - DR12
      - Three stuck-at campaigns and one transition campaign on about 100,000
        faults take about 22 minutes, beyond the ten-minute CI tier.
      - medium
      - CI grades a fixed random sample with its confidence interval, and a
        separate make target grades the full lists.
-     - ``fault_grade`` and ``make coverage`` (samples). The full lists were
-       not graded (see the known issues)
+     - ``fault_grade`` and ``make faults`` (samples), ``make faults-full``
+       (full lists over several processes). The full lists have not been
+       graded (see the known issues)
    * - R1
      - The PMU aborts in mid-shift and holds ``pmu_abort`` until ``pmu_req``
        falls. If the exit waits for the abort to fall before dropping the
