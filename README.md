@@ -85,7 +85,8 @@ missing file, a crash or a time-out is a failure.
 | `make synth` | ASAP7 synthesis of each build in the OpenROAD flow (`build/synth/<build>`) and its timing before placement at 600 MHz |
 | `make pnr` | layout of each build whole in the OpenROAD flow (`build/pnr/<build>`), checked by `syn/pnr_report.tcl`; `NUM_CORES` defaults to `nproc` |
 | `make toggles` | mean CUT toggles per shift cycle with holding off and on |
-| `make coverage` | stuck-at and transition fault grading of the CUT netlist on a fixed fault sample |
+| `make faults` | stuck-at and transition fault grading of the CUT netlist on a fixed 2,000-fault sample, weighted against uniform patterns and hold off against hold on, at 4,096 patterns |
+| `make faults-full` | the full collapsed stuck-at and transition lists, spread over `JOBS` processes (default `nproc`), outside CI |
 | `make format-check` | fails if an `rtl/*.sv` file differs from `verible-verilog-format` output |
 
 A subset of the tests can be run with `make test TESTS="occ stim"`. The number
@@ -94,7 +95,8 @@ Everything is built under `build/`.
 
 The tools are Verilator 5.052, Icarus Verilog 13, Yosys 0.69 with `read_slang`,
 slang, Verible and the OpenROAD flow with its ASAP7 platform. `make venv` makes
-the Python environment in `build/venv` with galois, kyupy and numba from PyPI.
+the Python environment in `build/venv` with galois from PyPI, and the fault
+targets add kyupy, numba and python-sat (the SAT solver of the redundancy proofs).
 
 `.ci/run` is the continuous-integration script. It installs the Debian packages
 of any tool that is missing and the Python environment, runs `make lint`,
@@ -112,14 +114,17 @@ exits non-zero if any check failed.
 | interval signatures, RTL against the kyupy netlist and fold model | bit for bit on every interval checked | bit for bit | `make netlist-check`, `make test TESTS="netlist_sig_default netlist_sig_mixed"` |
 | chains that can capture an X (4 core then 4 half pulses) | 20 and 21, equal to `x_source_chains` | contained | `make xreach` |
 | mean CUT toggles per shift cycle, hold on (d = 12) against hold off | 27.6% | at most 30% | `make toggles` |
-| stuck-at coverage, 4,096 weighted patterns | 87.05% (2,000-fault sample, 85.5 to 88.5) | 95%, missed | `make coverage` |
-| transition coverage, 4,096 weighted patterns | 52.40% (same sample, 50.2 to 54.6) | 85%, missed | `make coverage` |
-| weighted over uniform stuck-at | +3.75 points | at least 5, missed | `make coverage` |
-| stuck-at cost of holding at d = 12 (1,024 patterns) | −1.0 points | at most 2 | `make coverage` |
 | `rtl/` line and branch coverage, `lb_field` (36 of 38 tests) | 99.0% of lines, 99.1% of branches | 90% each | `make coverage` |
 | `rtl/` line and branch coverage, `lb_mfg` (same data) | 99.2% of lines, 99.4% of branches | 90% each | `make coverage` |
 | `make test` on two cores, machine load 25 to 37 | 3,946 s, 39 passed, 4 failed (three time-outs) | a whole CI run well inside two hours | `.ci/run` |
 | one top-level testbench build, two cores shared by two builds, same load | about 10 min | | `.ci/run` |
+| stuck-at coverage, 4,096 weighted patterns, over every fault (set against the target) | 87.05% (1,741 of a 2,000-fault sample, 85.5 to 88.5) | 95%, missed | `make faults` |
+| same without the 101 sampled faults proven untestable (96 tied, 5 redundant by SAT) | 91.68% (1,741 of 1,899, 90.4 to 92.8) | | `make faults` |
+| transition coverage, 4,096 weighted patterns, pairs (1, 2) of 2 core and 2 half pulses, over every fault (set against the target) | 52.40% (1,048 of a 2,000-fault sample, 50.2 to 54.6) | 85%, missed | `make faults` |
+| same without the 261 sampled faults proven untestable (180 tied, 81 redundant by SAT) | 60.26% (1,048 of 1,739, 57.9 to 62.5) | | `make faults` |
+| weighted over uniform stuck-at, same sample | +3.50 points (+2.2 to +4.8) | at least 5, missed | `make faults` |
+| stuck-at cost of holding at d = 12, 4,096 patterns, same sample | −1.00 points (−1.97 to −0.03), so holding gains coverage | at most 2 | `make faults` |
+| full collapsed lists (365,966 stuck-at, 501,652 transition faults) | not graded, stopped unfinished on a loaded machine | | `make faults-full` |
 | `lb_field` synthesis on ASAP7, slow corner, 600 MHz | 19,560 cells, 2,703 µm², worst setup slack +112 ps | no negative slack | `make synth` |
 | `lb_mfg` layout on ASAP7, `clk` 600 MHz, `tck` 25 MHz, both corners | after clock tree synthesis: 29,513 instances, 3,699 µm², worst setup −3.6 ps, worst hold +0.6 ps; routing not finished (3 cores, 58 min to that stage) | every net routed, no DRC violation, no negative slack | `make pnr` |
 | `lb_field` layout, same clocks | first layout, before the current `lb_acc` and SDC: after global routing 24,412 instances, 3,032 µm², worst setup −9.1 ps, worst hold +23.0 ps (3 cores, 98 min) | as above | `make pnr` |
