@@ -21,7 +21,7 @@ SLANG_LINT     := slang -Werror --quiet
 export PIP_CACHE_DIR := $(abspath $(BUILD)/pip-cache)
 export CCACHE_DIR    ?= $(abspath $(BUILD)/ccache)
 
-.PHONY: all lint elab test const venv mutants mutants-draw format-check clean synth golden \
+.PHONY: all lint elab test formal const venv mutants mutants-draw format-check clean synth golden \
 	print-builds $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -80,6 +80,10 @@ synth:
 
 test: venv
 	$(HOST_PY) scripts/run_tests.py $(TESTS)
+
+# SymbiYosys proofs of dv/formal, PROOFS selects some by name
+formal:
+	bash dv/formal/run.sh $(PROOFS)
 
 # POST golden signatures from the reference model, written only by a clean run
 golden:

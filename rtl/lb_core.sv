@@ -402,6 +402,22 @@ module lb_core
   endproperty
   a_datapath_clock_on :
   assert property (p_datapath_clock_on);
+
+  // Formal twins: isolation under the fail lock and while POST is pending. A
+  // passing run releases isolation one cycle before DONE clears both.
+  property p_lock_isolated;
+    @(posedge clk) disable iff (!rst_sync_n) status.lock && !iso_active |=>
+        status.done && status.pass && !status.lock;
+  endproperty
+  a_lock_isolated :
+  assert property (p_lock_isolated);
+
+  property p_post_isolated;
+    @(posedge clk) disable iff (!rst_sync_n) status.post_pending && !iso_active |=>
+        status.done && !status.post_pending;
+  endproperty
+  a_post_isolated :
+  assert property (p_post_isolated);
 `endif
 
 endmodule

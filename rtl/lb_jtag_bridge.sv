@@ -373,6 +373,65 @@ module lb_jtag_bridge
   endproperty
   a_serve_once :
   assert property (p_serve_once);
+
+  // Formal twins: each accepted Update-DR gives at most one access, a done or
+  // refused access was performed once, and an abandoned one met a clk reset.
+  // The counters cross domains freely, which only simulation allows.
+  localparam int unsigned TRACK_W = 3;
+
+  logic [TRACK_W-1:0] performed_q;
+  logic [TRACK_W-1:0] clk_resets_q;
+  logic [TRACK_W-1:0] performed_base_q;
+  logic [TRACK_W-1:0] clk_resets_base_q;
+  logic               in_flight_q;
+
+  always_ff @(posedge clk or negedge trst_n) begin
+    if (!trst_n) begin
+      performed_q <= '0;
+    end else if (rst_n && access_valid && access_done) begin
+      performed_q <= performed_q + 1'b1;
+    end
+  end
+
+  always_ff @(negedge rst_n or negedge trst_n) begin
+    if (!trst_n) begin
+      clk_resets_q <= '0;
+    end else begin
+      clk_resets_q <= clk_resets_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      in_flight_q       <= 1'b0;
+      performed_base_q  <= '0;
+      clk_resets_base_q <= '0;
+    end else if (tap_reset) begin
+      in_flight_q <= 1'b0;
+    end else if ((tck_state_q == TCK_IDLE) && regacc_update) begin
+      in_flight_q       <= 1'b1;
+      performed_base_q  <= performed_q;
+      clk_resets_base_q <= clk_resets_q;
+    end else if (tck_state_q == TCK_IDLE) begin
+      in_flight_q <= 1'b0;
+    end
+  end
+
+  property p_one_access_per_update;
+    @(posedge tck) disable iff (!trst_n) in_flight_q |->
+        TRACK_W'(performed_q - performed_base_q) <= TRACK_W'(1);
+  endproperty
+  a_one_access_per_update :
+  assert property (p_one_access_per_update);
+
+  property p_result_matches_access;
+    @(posedge tck) disable iff (!trst_n || tap_reset)
+        in_flight_q && (tck_state_q == TCK_IDLE) |->
+        ((result_q == RESULT_ABANDONED) ? (clk_resets_q != clk_resets_base_q)
+        : (TRACK_W'(performed_q - performed_base_q) == TRACK_W'(1)));
+  endproperty
+  a_result_matches_access :
+  assert property (p_result_matches_access);
 `endif
 
 endmodule

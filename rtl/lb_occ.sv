@@ -590,6 +590,99 @@ module lb_occ
   endproperty
   a_quiet_when_killed :
   assert property (p_quiet_when_killed);
+
+  // Formal twins: pulse order and spacing in a capture window, one cycle
+  // ahead of the CUT pins
+  logic                core_pulse_next;
+  logic                half_pulse_next;
+  logic                se_rise_next;
+  logic                se_next_last_q;
+  logic                core_next_last_q;
+  logic                capture_q;
+  logic [WINDOW_W-1:0] core_count_q;
+  logic [WINDOW_W-1:0] half_count_q;
+  logic [WINDOW_W-1:0] since_core_q;
+  logic [WINDOW_W-1:0] since_half_q;
+  logic [WINDOW_W-1:0] se_low_q;
+
+  assign core_pulse_next = clk_en_core_next && !se_next;
+  assign half_pulse_next = clk_en_half_next && !se_next;
+  assign se_rise_next    = se_next && !se_next_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      se_next_last_q   <= 1'b0;
+      core_next_last_q <= 1'b0;
+      capture_q        <= 1'b0;
+      core_count_q     <= '0;
+      half_count_q     <= '0;
+      since_core_q     <= '1;
+      since_half_q     <= '1;
+      se_low_q         <= '0;
+    end else begin
+      se_next_last_q   <= se_next;
+      core_next_last_q <= core_pulse_next;
+
+      if (kill || run_start || (enable_next && se_next)) begin
+        capture_q    <= 1'b0;
+        core_count_q <= '0;
+        half_count_q <= '0;
+      end else begin
+        if (core_pulse_next || half_pulse_next) capture_q <= 1'b1;
+        if (core_pulse_next) core_count_q <= core_count_q + 1'b1;
+        if (half_pulse_next) half_count_q <= half_count_q + 1'b1;
+      end
+
+      if (core_pulse_next) begin
+        since_core_q <= WINDOW_W'(1);
+      end else if (since_core_q != '1) begin
+        since_core_q <= since_core_q + 1'b1;
+      end
+      if (half_pulse_next) begin
+        since_half_q <= WINDOW_W'(1);
+      end else if (since_half_q != '1) begin
+        since_half_q <= since_half_q + 1'b1;
+      end
+
+      if (se_next) begin
+        se_low_q <= '0;
+      end else if (se_low_q != '1) begin
+        se_low_q <= se_low_q + 1'b1;
+      end
+    end
+  end
+
+  property p_window_counts;
+    @(posedge clk) disable iff (!rst_n || kill) capture_q && se_rise_next |->
+        (core_count_q == WINDOW_W'(core_pulses) + 1'b1)
+        && (half_count_q == WINDOW_W'(half_pulses) + 1'b1)
+        && (since_half_q == WINDOW_W'(se_trail) + 1'b1);
+  endproperty
+  a_window_counts :
+  assert property (p_window_counts);
+
+  property p_se_low_through_window;
+    @(posedge clk) disable iff (!rst_n) (core_pulse_next || half_pulse_next) && capture_q |->
+        se_low_q != '0;
+  endproperty
+  a_se_low_through_window :
+  assert property (p_se_low_through_window);
+
+  property p_core_launch_capture;
+    @(posedge clk) disable iff (!rst_n) core_pulse_next |->
+        (half_count_q == '0) && ((core_count_q == '0) ?
+        (se_low_q == WINDOW_W'(se_lead)) : core_next_last_q);
+  endproperty
+  a_core_launch_capture :
+  assert property (p_core_launch_capture);
+
+  property p_half_launch_capture;
+    @(posedge clk) disable iff (!rst_n) half_pulse_next |-> (core_count_q != '0) &&
+        ((half_count_q == '0) ? ((since_core_q == WINDOW_W'(stagger))
+        || (since_core_q == WINDOW_W'(stagger) + 1'b1)) : (since_half_q == WINDOW_W'(2)));
+  endproperty
+  a_half_launch_capture :
+  assert property (p_half_launch_capture);
 `endif
 
 endmodule

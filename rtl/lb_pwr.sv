@@ -396,6 +396,64 @@ module lb_pwr
   endproperty
   a_end_strobe :
   assert property (p_end_strobe);
+
+  // Formal twins: the kill path from each cause, and isolation from the grant
+  // to the end of the isolation hold
+  property p_kill_on_abort;
+    @(posedge clk) disable iff (!rst_n) armed_q && !kill_q && abort_sync |=> outputs_safe;
+  endproperty
+  a_kill_on_abort :
+  assert property (p_kill_on_abort);
+
+  property p_kill_on_grant_loss;
+    @(posedge clk) disable iff (!rst_n) armed_q && !kill_q && !gnt_sync |=> outputs_safe;
+  endproperty
+  a_kill_on_grant_loss :
+  assert property (p_kill_on_grant_loss);
+
+  logic              run_isolated_q;
+  logic              run_seen_q;
+  logic [EXIT_W-1:0] released_cycles_q;
+  logic [EXIT_W-1:0] released_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_isolated_q    <= 1'b0;
+      run_seen_q        <= 1'b0;
+      released_cycles_q <= '0;
+      released_hold_q   <= '0;
+    end else begin
+      if (armed_d && !armed_q) begin
+        run_isolated_q <= 1'b1;
+        run_seen_q     <= 1'b0;
+      end else if (run_isolated_q && run_seen_q && !cut_rst_n && !cut_test_mode) begin
+        run_isolated_q <= 1'b0;
+      end else if (run_isolated_q && (cut_test_mode || kill_first)) begin
+        run_seen_q <= 1'b1;
+      end
+      if (!cut_rst_n) begin
+        released_cycles_q <= '0;
+        released_hold_q   <= iso_hold;
+      end else if (released_cycles_q != '1) begin
+        released_cycles_q <= released_cycles_q + 1'b1;
+      end
+    end
+  end
+
+  property p_isolated_from_grant;
+    @(posedge clk) disable iff (!rst_n) run_isolated_q |-> iso_active;
+  endproperty
+  a_isolated_from_grant :
+  assert property (p_isolated_from_grant);
+
+  // A program write during a quiet release after reset moves the release, so
+  // the check is dropped when ISO_HOLD changes after the CUT reset rose.
+  property p_isolation_hold;
+    @(posedge clk) disable iff (!rst_n)
+        cut_rst_n && (released_cycles_q < iso_hold) && (released_hold_q == iso_hold) |-> iso_active;
+  endproperty
+  a_isolation_hold :
+  assert property (p_isolation_hold);
 `endif
 
 endmodule

@@ -482,6 +482,47 @@ module lb_seq
   endproperty
   a_post_busy :
   assert property (p_post_busy);
+
+  // Formal twins: start arbitration
+  property p_apb_start_rule;
+    @(posedge clk) disable iff (!rst_n) apb_start_ok == (!busy && !jtag_start);
+  endproperty
+  a_apb_start_rule :
+  assert property (p_apb_start_rule);
+
+  property p_jtag_start_rule;
+    @(posedge clk) disable iff (!rst_n) jtag_start_ok == !busy;
+  endproperty
+  a_jtag_start_rule :
+  assert property (p_jtag_start_rule);
+
+  property p_post_start_rule;
+    @(posedge clk) disable iff (!rst_n) post_start |-> post_pending_q && busy;
+  endproperty
+  a_post_start_rule :
+  assert property (p_post_start_rule);
+
+  property p_accepted_source;
+    @(posedge clk) disable iff (!rst_n) accept |=> busy && !done_q && (source_q == $past(
+        accept_source
+    ));
+  endproperty
+  a_accepted_source :
+  assert property (p_accepted_source);
+
+  property p_tick_lost;
+    @(posedge clk) disable iff (!rst_n) timer_start && !take_timer |=> missed_q;
+  endproperty
+  a_tick_lost :
+  assert property (p_tick_lost);
+
+  property p_post_kept;
+    @(posedge clk) disable iff (!rst_n) $fell(
+        post_pending_q
+    ) |-> done_q && (source_q == SRC_POST) && !aborted_q && !timeout_q;
+  endproperty
+  a_post_kept :
+  assert property (p_post_kept);
 `endif
 
 endmodule
