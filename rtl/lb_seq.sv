@@ -366,7 +366,7 @@ module lb_seq
   assign run_active          = run_active_q;
   assign run_go              = run_go_q;
   assign hold_reset          = post_pending_q;
-  assign keep_isolation      = lock_q && !run_clean;
+  assign keep_isolation      = (lock_q || mismatch) && !run_clean;
 
   assign status.fail_map     = fail_map_q;
   assign status.err          = err_q;
@@ -472,7 +472,7 @@ module lb_seq
   assert property (p_active_busy);
 
   property p_keep_needs_lock;
-    @(posedge clk) disable iff (!rst_n) keep_isolation |-> lock_q;
+    @(posedge clk) disable iff (!rst_n) keep_isolation |-> lock_q || mismatch;
   endproperty
   a_keep_needs_lock :
   assert property (p_keep_needs_lock);

@@ -220,6 +220,7 @@ package lb_seq_model_pkg;
     function seq_out_t outputs(seq_in_t in);
       seq_out_t o;
       bit clean;
+      bit mismatch;
       o.status.fail_map = fail_map;
       o.status.err = err;
       o.status.source = source;
@@ -238,7 +239,10 @@ package lb_seq_model_pkg;
       // Isolation may let go once every interval has compared clean
       clean = (phase == PHASE_RUN) && (compares == int'(in.prog.intervals)) && (fail_map == 0)
           && !killed && !in.kill && !compressed_mode(cfg, in.prog);
-      o.keep_isolation = lock && !clean;
+      // A mismatch holds isolation in its own cycle, ahead of the lock
+      mismatch = (phase == PHASE_RUN) && in.sig_valid
+          && (in.sig_value != in.prog.golden[in.sig_interval]);
+      o.keep_isolation = (lock || mismatch) && !clean;
       o.apb_start_ok = !busy() && !in.jtag_start;
       o.jtag_start_ok = !busy();
       return o;
