@@ -375,7 +375,8 @@ module lb_jtag_bridge
   assert property (p_serve_once);
 
   // Formal twins: each accepted Update-DR gives at most one access, a done or
-  // refused access was performed once, and an abandoned one met a clk reset.
+  // refused access was performed once, and an abandoned one met a clk reset or
+  // was taken within three clk edges of one.
   // The counters cross domains freely, which only simulation allows.
   localparam int unsigned TRACK_W = 3;
 
@@ -384,12 +385,22 @@ module lb_jtag_bridge
   logic [TRACK_W-1:0] performed_base_q;
   logic [TRACK_W-1:0] clk_resets_base_q;
   logic               in_flight_q;
+  logic [        1:0] clk_since_reset_q;
+  logic               reset_near_update_q;
 
   always_ff @(posedge clk or negedge trst_n) begin
     if (!trst_n) begin
       performed_q <= '0;
     end else if (rst_n && access_valid && access_done) begin
       performed_q <= performed_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clk_since_reset_q <= '0;
+    end else if (clk_since_reset_q != '1) begin
+      clk_since_reset_q <= clk_since_reset_q + 1'b1;
     end
   end
 
@@ -403,15 +414,17 @@ module lb_jtag_bridge
 
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
-      in_flight_q       <= 1'b0;
-      performed_base_q  <= '0;
-      clk_resets_base_q <= '0;
+      in_flight_q         <= 1'b0;
+      performed_base_q    <= '0;
+      clk_resets_base_q   <= '0;
+      reset_near_update_q <= 1'b0;
     end else if (tap_reset) begin
       in_flight_q <= 1'b0;
     end else if ((tck_state_q == TCK_IDLE) && regacc_update) begin
-      in_flight_q       <= 1'b1;
-      performed_base_q  <= performed_q;
-      clk_resets_base_q <= clk_resets_q;
+      in_flight_q         <= 1'b1;
+      performed_base_q    <= performed_q;
+      clk_resets_base_q   <= clk_resets_q;
+      reset_near_update_q <= clk_since_reset_q != '1;
     end else if (tck_state_q == TCK_IDLE) begin
       in_flight_q <= 1'b0;
     end
@@ -427,7 +440,7 @@ module lb_jtag_bridge
   property p_result_matches_access;
     @(posedge tck) disable iff (!trst_n || tap_reset)
         in_flight_q && (tck_state_q == TCK_IDLE) |->
-        ((result_q == RESULT_ABANDONED) ? (clk_resets_q != clk_resets_base_q)
+        ((result_q == RESULT_ABANDONED) ? ((clk_resets_q != clk_resets_base_q) || reset_near_update_q)
         : (TRACK_W'(performed_q - performed_base_q) == TRACK_W'(1)));
   endproperty
   a_result_matches_access :

@@ -2,7 +2,9 @@
 module lb_fv_jtag
   import lb_pkg::*;
 #(
-    parameter int unsigned TAP_RESET_CLK_EDGES = 8
+    parameter int unsigned TAP_RESET_CLK_EDGES = 8,
+    parameter int unsigned CLK_PER_TCK = 0,
+    parameter bit          ZERO_DATA = 1'b0
 ) (
     input logic                  tck,
     input logic                  clk,
@@ -78,11 +80,11 @@ module lb_fv_jtag
   assign take      = u_bridge.regacc_update && (result != RESULT_BUSY);
 
   // clk side: accesses performed, resets and clk edges since a TAP reset
-  logic [    PERF_W-1:0] performed = '0;
-  logic [   EPOCH_W-1:0] reset_epoch = '0;
-  logic [EDGE_W-1:0]     clk_edges = '0;
+  logic [       PERF_W-1:0] performed = '0;
+  logic [      EPOCH_W-1:0] reset_epoch = '0;
+  logic [       EDGE_W-1:0] clk_edges = '0;
   logic [ACCESS_WAIT_W-1:0] clk_since_reset = '0;
-  logic [EPOCH_W-1:0]    caught_epoch = '0;
+  logic [      EPOCH_W-1:0] caught_epoch = '0;
   logic [ACCESS_WAIT_W-1:0] valid_cycles = '0;
 
   // tck side state, declared ahead of the clk side that reads it
@@ -94,61 +96,71 @@ module lb_fv_jtag
   logic [ EDGE_W-1:0] edges_at_tap_reset = '0;
   logic               tap_wait = 1'b0;
   logic [ EDGE_W-1:0] edges_since_tap_reset;
+  logic [ EDGE_W-1:0] edges_at_tck = '0;
+  logic               ratio_kept = 1'b1;
 
   assign edges_since_tap_reset = clk_edges - edges_at_tap_reset;
 
   always_ff @(posedge clk) begin
-    begin
-      if (rst_n && access_valid && access_done) begin
-        performed <= performed + 1'b1;
-      end
-      if (rst_n && !rst_in) begin
-        reset_epoch        <= reset_epoch + 1'b1;
-      end
-      if (!rst_n || !access_valid || access_done) begin
-        valid_cycles <= '0;
-      end else if (valid_cycles != '1) begin
-        valid_cycles <= valid_cycles + 1'b1;
-      end
-      clk_edges <= clk_edges + 1'b1;
-      if ((!rst_n || !rst_in) && u_bridge.request_q && outstanding && (performed == base)) begin
-        caught_epoch <= caught_epoch + 1'b1;
-      end
-      if (!rst_n) begin
-        clk_since_reset <= '0;
-      end else if (clk_since_reset != '1) begin
-        clk_since_reset <= clk_since_reset + 1'b1;
-      end
+    if (rst_n && access_valid && access_done) begin
+      performed <= performed + 1'b1;
+    end
+    if (rst_n && !rst_in) begin
+      reset_epoch <= reset_epoch + 1'b1;
+    end
+    if (!rst_n || !access_valid || access_done) begin
+      valid_cycles <= '0;
+    end else if (valid_cycles != '1) begin
+      valid_cycles <= valid_cycles + 1'b1;
+    end
+    clk_edges <= clk_edges + 1'b1;
+    if ((!rst_n || !rst_in) && u_bridge.request_q && outstanding && (performed == base)) begin
+      caught_epoch <= caught_epoch + 1'b1;
+    end
+    if (!rst_n) begin
+      clk_since_reset <= '0;
+    end else if (clk_since_reset != '1) begin
+      clk_since_reset <= clk_since_reset + 1'b1;
     end
   end
 
   // tck side: the access in flight
   always_ff @(posedge tck) begin
-    begin
-      if (!trst_n || tap_reset) begin
-        edges_at_tap_reset <= clk_edges;
-        tap_wait           <= 1'b1;
-        outstanding        <= 1'b0;
-      end else if (take) begin
-        outstanding   <= 1'b1;
-        base          <= performed;
-        epoch_at_take <= reset_epoch;
-        reset_near_take <= !rst_n || (clk_since_reset != '1);
-        caught_at_take  <= caught_epoch;
-      end else if (result != RESULT_BUSY) begin
-        outstanding <= 1'b0;
-      end
-      if (trst_n && !tap_reset && (edges_since_tap_reset >= EDGE_W'(TAP_RESET_CLK_EDGES))) begin
-        tap_wait <= 1'b0;
-      end
+    edges_at_tck <= clk_edges;
+    if (EDGE_W'(clk_edges - edges_at_tck) < EDGE_W'(CLK_PER_TCK)) begin
+      ratio_kept <= 1'b0;
+    end
+    if (!trst_n || tap_reset) begin
+      edges_at_tap_reset <= clk_edges;
+      tap_wait           <= 1'b1;
+      outstanding        <= 1'b0;
+    end else if (take) begin
+      outstanding     <= 1'b1;
+      base            <= performed;
+      epoch_at_take   <= reset_epoch;
+      reset_near_take <= !rst_n || (clk_since_reset != '1);
+      caught_at_take  <= caught_epoch;
+    end else if (result != RESULT_BUSY) begin
+      outstanding <= 1'b0;
+    end
+    if (trst_n && !tap_reset && (edges_since_tap_reset >= EDGE_W'(TAP_RESET_CLK_EDGES))) begin
+      tap_wait <= 1'b0;
     end
   end
 
-  // lb_acc answers a valid access within two cycles, and a new access after
-  // a TAP reset waits for TAP_RESET_CLK_EDGES clk edges. The edge count wraps,
-  // which can only lengthen the wait. The reset count may not wrap during an access,
-  // so an access meets at most three clk resets.
+  // lb_acc answers a valid access within two cycles, and a new access after a
+  // TAP reset waits for TAP_RESET_CLK_EDGES clk edges. The edge count wraps,
+  // which can only lengthen the wait. The reset counts may not wrap during an
+  // access, so an access meets at most three clk resets. With CLK_PER_TCK set,
+  // clk gives at least that many edges between two tck edges. ZERO_DATA keeps
+  // tdi low outside Shift-IR and the read data at zero, because no control
+  // decision of the bridge looks at the data (Shift-IR is 4'hA).
   always_comb begin
+    assume (ratio_kept);
+    if (ZERO_DATA) begin
+      assume (access_rdata == '0);
+      if (u_bridge.u_tap.state_q != 4'hA) assume (!tdi);
+    end
     if (!started_tck) assume (!trst_in);
     if (!started_clk) assume (!rst_in);
     assume (!access_done || access_valid);
