@@ -6,7 +6,7 @@ multiclock on
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS --top lb_fv_jtag lb_pkg.sv lb_sync.sv lb_tap.sv lb_jtag_bridge.sv lb_fv_jtag.sv
+read_slang -D SYNTHESIS -G CLK_PER_TCK=10 -G ZERO_DATA=1 --top lb_fv_jtag lb_pkg.sv lb_sync.sv lb_tap.sv lb_jtag_bridge.sv lb_fv_jtag.sv
 prep -top lb_fv_jtag
 
 [files]

@@ -43,7 +43,9 @@ for name in "${names[@]}"; do
   # Depth: a PDR proof is unbounded, a BMC states its depth, k-induction its step count
   mode="$(sed -n 's/^mode[[:space:]]*//p' "${here}/${name}.sby" 2>/dev/null | head -n 1)"
   depth="$(sed -n 's/^depth[[:space:]]*//p' "${here}/${name}.sby" 2>/dev/null | head -n 1)"
-  if grep -q '^abc pdr' "${here}/${name}.sby" 2>/dev/null && [[ "${mode}" == prove ]]; then
+  if [[ -z "${mode}" ]]; then
+    reach="-"
+  elif grep -q '^abc pdr' "${here}/${name}.sby" && [[ "${mode}" == prove ]]; then
     reach="full (pdr)"
   elif [[ "${mode}" == prove ]]; then
     reach="full (k-induction, k=${depth})"
