@@ -53,7 +53,8 @@ The manufacturing parts belong to the access unit:
        and REGACC data registers, TDO on the falling edge of ``tck``
    * - lb_jtag_bridge
      - four-phase handshake of one register access between ``tck`` and
-       ``clk``, the abandon report after a ``clk``-domain reset
+       ``clk``, the abandon report after a ``clk``-domain reset, and the
+       snapshot handshake of the STATUS bits
    * - lb_decomp
      - 32-bit ring fed by the four channel inputs and its phase shifter to the
        chain inputs
@@ -65,6 +66,14 @@ Wrappers: ``lb_sync`` (two-flop synchronizer), ``lb_rst_sync`` (asynchronous
 assert, synchronous release), ``lb_iso_cell`` (output clamp) and
 ``lb_clk_gate`` (latch-based clock gate). The seed, weight, mask and golden
 tables are flops, because none is large enough for a RAM macro.
+
+In simulation ``lb_sync`` can model a first flop that resolves late. With the
+plusarg ``+lb_sync_random``, an input that has changed since the last edge is
+taken one edge late with probability one half, drawn with ``$urandom`` so that
+the test seed fixes it. The new value therefore shows one cycle later than
+nominal, never later and never as a value that was not at the input. The model
+sits under ``ifndef SYNTHESIS``, so Yosys and the synthesis flow see the plain
+two flops. The tests listed with a ``_meta`` suffix run with it on.
 
 Timing strobes
 --------------
@@ -190,3 +199,18 @@ so one access is in flight at a time, which is all a JTAG scan can issue. A
 ``clk``-domain reset sets a flag that crosses to ``tck`` and turns the access
 in flight into an abandoned one, and the ``clk`` side then ignores the request
 until it has seen it low.
+
+The STATUS bits take a second handshake of the same kind, kept running all the
+time. ``tck`` raises ``status_request_q`` whenever it has seen the acknowledge
+low. The ``clk`` side loads all seven bits into ``snapshot_q`` in the cycle in
+which it raises ``status_acknowledge_q``, and loads nothing else until the
+request has fallen and been answered, so ``snapshot_q`` is steady whenever
+``tck`` may be looking at it. ``tck`` samples ``snapshot_q`` on every edge into
+two flops and, when it sees the acknowledge, copies the older sample into
+``status_view_q`` if both agree, then drops the request. The TAP captures
+``status_view_q``, so a capture always holds one ``clk`` cycle of status. We
+need the agreement check only around a ``clk``-domain reset. The reset clears
+the acknowledge and sets ``snapshot_q`` to the reset status at once, and an
+acknowledge that was already crossing can let ``tck`` sample the snapshot as it
+changes. The two samples then differ, the copy is skipped, and the next round
+brings a fresh one. A round takes at most 8 ``tck`` plus 8 ``clk`` periods.

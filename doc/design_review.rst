@@ -5,7 +5,7 @@ The architecture was reviewed before any RTL was written, by reviewers who had
 only the requirements and the plan. Each finding below is a case they worked
 through and showed to fail. The plan was then fixed, and the table gives the
 fix and the test or run that covers it now. A second review of the plan added
-the rows marked R.
+the rows marked R, and a review of the manufacturing RTL the rows marked V.
 
 .. list-table::
    :header-rows: 1
@@ -165,3 +165,27 @@ the rows marked R.
      - A start with L below the longest chain is refused with its own error
        code (SHORT_SHIFT).
      - ``seq`` (every error code), ``config_check``
+   * - V1
+     - A tester polls the TAP's STATUS register at the end of a run. BUSY, DONE,
+       PASS, FAIL and LOCK each pass their own synchronizer into ``tck``, so a
+       Capture-DR near DONE can take DONE with PASS and FAIL both clear, or
+       LOCK without FAIL, and the tester reads a result that the block never
+       held.
+     - high
+     - The STATUS bits cross as one snapshot, loaded in one ``clk`` cycle and
+       held while a request and acknowledge pass through ``lb_sync``. ``tck``
+       keeps a snapshot only when two samples of it agree. A capture is at most
+       12 ``tck`` plus 8 ``clk`` periods old.
+     - ``status_poll`` and ``status_poll_meta`` (captures swept across DONE and
+       the start of passing and failing runs, against the model's sequence of
+       states and the age bound)
+   * - V2
+     - Every synchronizer in simulation takes exactly two edges, so no test can
+       show a fault that appears only when a flop resolves late, such as a
+       multi-bit value that crosses bit by bit or a test that counts on the
+       nominal latency.
+     - medium
+     - ``lb_sync`` has a simulation-only model of a late first flop
+       (``+lb_sync_random``), and the PMU, reset and JTAG tests also run with
+       it on.
+     - the ``_meta`` tests of ``dv/tests.list``

@@ -760,11 +760,40 @@ The TAP is the IEEE 1149.1 state machine on ``tck`` and ``trst_n`` with a
 
 Data registers shift least significant bit first. The instruction and a
 REGACC update take effect at the rising edge of ``tck`` that leaves Update-IR
-or Update-DR. The STATUS bits are each synchronized into ``tck`` on their own,
-so a capture can mix bits from two adjacent ``clk`` cycles. STATUS bit 6 is set
-by a refused JTAG start and cleared by an accepted one or a reset of the
-``clk`` domain. Bit 7 is set when an access ends with RESULT 3 and cleared by a
-TAP reset.
+or Update-DR. STATUS bit 6 is set by a refused JTAG start and cleared by an
+accepted one or a reset of the ``clk`` domain. Bit 7 is set when an access ends
+with RESULT 3 and cleared by a TAP reset.
+
+STATUS bits 0 to 6 reach ``tck`` as one snapshot. The ``tck`` side keeps a
+request open, the ``clk`` side answers each request with a copy of the seven
+bits taken in one ``clk`` cycle and holds the copy until the request falls, and
+``tck`` keeps the copy once it sees the acknowledge. Both directions pass
+through ``lb_sync``. A capture therefore returns bits 0 to 6 exactly as they
+stood together in one ``clk`` cycle. For example, after a weighted run DONE is
+never captured without PASS or FAIL, nor together with BUSY, and a capture that
+shows PASS never shows LOCK. Bit 7 is ``tck`` state and is captured as it is.
+
+The cycle that a capture returns ends at most 12 ``tck`` periods plus 8 ``clk``
+periods before the rising edge of ``tck`` that leaves Capture-DR, so every
+capture that comes at least that long after a change of the status shows it.
+The bound counts each pass through ``lb_sync`` as taking effect at the second
+or third rising edge of the receiving clock after the change (the third when
+setup is missed), so one round of the snapshot handshake takes at most 8
+``tck`` plus 8 ``clk`` periods, and a copy is kept at most 4 ``tck`` periods
+after it was taken.
+
+The snapshot is taken only while the ``clk`` domain is out of reset. During a
+reset of the ``clk`` domain, and for up to the same bound after its release, a
+capture can still return the last snapshot from before the reset. A snapshot
+that a ``clk``-domain reset changes while ``tck`` is keeping it is dropped, and
+the next round replaces it. A TAP reset by ``trst_n`` clears the copy on the
+``tck`` side, so STATUS captures zero in bits 0 to 6 until the first snapshot
+arrives, at most 8 ``tck`` plus 8 ``clk`` periods after ``trst_n`` rises.
+Selecting STATUS after Test-Logic-Reset takes an IR scan, so the first capture
+comes at the thirteenth rising edge of ``tck`` after the reset at the earliest,
+and while ``clk`` runs at least twice as fast as ``tck`` no capture returns the
+cleared copy. Test-Logic-Reset entered with ``tms`` does not touch the
+snapshot.
 
 REGACC carries [31:0] DATA, [41:32] ADDR (``paddr[11:2]``), [42] WRITE and
 [44:43] RESULT. Update-DR starts one access with WRITE, ADDR and DATA, unless an
@@ -775,8 +804,10 @@ written data for a write. After a TAP reset the register captures zero. Every
 DR scan passes Update-DR, so each REGACC scan returns the result of the access
 before it and starts the next one (a read of ID is a harmless last access).
 While ``clk`` runs at least ten times faster than ``tck``, the next scan
-captures the result when the TAP stays in Run-Test/Idle for two ``tck`` cycles
-after Update-DR before it moves to Select-DR-Scan.
+captures the result when the TAP stays in Run-Test/Idle for three ``tck`` cycles
+after Update-DR before it moves to Select-DR-Scan. Two cycles are enough only
+when the acknowledge meets setup at the first ``tck`` edge after it rises, which
+a tester cannot count on.
 
 .. list-table::
    :header-rows: 1

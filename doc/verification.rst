@@ -120,6 +120,17 @@ seeds.
        fault injection
    * - ``tap_states``, ``regacc``, ``jtag_start``, ``comp_default``, ``comp_mixed``, ``mode_switch``
      - the manufacturing build over JTAG and the tester channels
+   * - ``status_poll``
+     - STATUS captured over JTAG across the start and DONE of 64 short runs,
+       passing and failing in random order, with the capture swept over one
+       scan period from run to run. Every capture must be one of the states the
+       model gives for the run, in order, and must show DONE once it is 12
+       ``tck`` plus 8 ``clk`` periods old
+   * - ``_meta`` tests
+     - ``pmu_cases``, ``abort_sweep``, ``abort_run``, ``lock_cases``,
+       ``reset_cases``, ``reset_cases_post``, ``tap``, ``tap_states``,
+       ``regacc``, ``jtag_start`` and ``status_poll`` again, with the
+       metastability model of ``lb_sync`` on (``+lb_sync_random``)
 
 Mutants
 -------
@@ -207,3 +218,11 @@ Known issues
    * - RAM X in the fault grader
      - The grader is two-valued and holds the RAM outputs at zero, which is
        optimistic for faults that reach the masked chains' logic.
+   * - REGACC result across a ``clk``-domain reset
+     - Found by reasoning, with no test that can show it in two-state
+       simulation. The reset clears the bridge's result and read-data
+       registers at once, and an acknowledge that was already crossing to
+       ``tck`` can let ``tck`` take them as they change, so the capture can mix
+       the access's own result with RESULT 3. The STATUS handshake guards the
+       same case with a second sample, and the REGACC path does not yet.
+

@@ -1,10 +1,10 @@
-// JTAG access to the register file. The TAP runs on tck, and each REGACC
-// Update-DR sends one access to clk through a four-phase handshake: the
-// payload waits in tck flops while the request is high, clk takes a copy,
-// serves it through the second port of lb_acc and raises the acknowledge with
-// the result, and tck takes the result and drops the request. After a clk reset
-// the clk side answers a request that is still high with RESULT_ABANDONED
-// instead of serving it.
+// JTAG access to the register file. Each REGACC Update-DR sends one access to
+// clk through a four-phase handshake: the payload waits in tck flops while the
+// request is high, clk serves it through the second port of lb_acc and raises
+// the acknowledge with the result. After a clk reset the clk side answers a
+// request that is still high with RESULT_ABANDONED instead of serving it. The
+// STATUS bits cross by a second handshake, in which clk answers each request
+// with a snapshot of one cycle, so a capture never mixes two cycles.
 module lb_jtag_bridge
   import lb_pkg::*;
 #(
@@ -107,7 +107,7 @@ module lb_jtag_bridge
   logic         [  APB_DATA_W-1:0] read_data_q;
   logic                            abandoned_q;
   logic                            acknowledge_seen;
-  logic         [CLK_STATUS_W-1:0] status_seen;
+  logic         [CLK_STATUS_W-1:0] status_view_q;
   result_e                         result_view;
 
   // clk side
@@ -121,7 +121,7 @@ module lb_jtag_bridge
   logic         [  APB_DATA_W-1:0] access_wdata_q;
   logic                            start_access;
   logic                            start_refused_q;
-  logic         [CLK_STATUS_W-1:0] status_q;
+  logic         [CLK_STATUS_W-1:0] snapshot_q;
 
   lb_tap #(
       .IDCODE  (CFG.idcode),
@@ -307,37 +307,90 @@ module lb_jtag_bridge
   assign access_addr  = access_addr_q;
   assign access_wdata = access_wdata_q;
 
-  // STATUS bits, synchronized one by one. BUSY is decoded from a state
-  // register, so every bit is registered in clk first to give its
-  // synchronizer a glitch-free source.
+  // STATUS snapshot handshake. tck keeps asking, clk answers each request with
+  // every bit of one cycle and holds them until the request falls, and tck
+  // takes them when it sees the acknowledge.
+  localparam logic [CLK_STATUS_W-1:0] SNAPSHOT_RESET = {
+    1'b0, CFG.post_enable, 4'b0000, CFG.post_enable
+  };
+
+  logic                    status_request_q;
+  logic                    status_request_seen;
+  logic                    status_acknowledge_q;
+  logic                    status_acknowledge_seen;
+  logic [CLK_STATUS_W-1:0] status_live;
+  logic [CLK_STATUS_W-1:0] status_stage_q;
+  logic [CLK_STATUS_W-1:0] status_check_q;
+
+  lb_sync #(
+      .RESET_VALUE(1'b0)
+  ) u_sync_status_request (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .data_in (status_request_q),
+      .data_out(status_request_seen)
+  );
+
+  lb_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_sync_status_acknowledge (
+      .clk     (tck),
+      .rst_n   (trst_n),
+      .data_in (status_acknowledge_q),
+      .data_out(status_acknowledge_seen)
+  );
+
+  // clk side
+  assign status_live = {
+    start_refused_q,
+    status.post_pending,
+    status.lock,
+    status.fail,
+    status.pass,
+    status.done,
+    status.busy
+  };
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      status_q <= '0;
-    end else begin
-      status_q <= {
-        start_refused_q,
-        status.post_pending,
-        status.lock,
-        status.fail,
-        status.pass,
-        status.done,
-        status.busy
-      };
+      status_acknowledge_q <= 1'b0;
+      snapshot_q           <= SNAPSHOT_RESET;
+    end else if (!status_acknowledge_q && status_request_seen) begin
+      status_acknowledge_q <= 1'b1;
+      snapshot_q           <= status_live;
+    end else if (status_acknowledge_q && !status_request_seen) begin
+      status_acknowledge_q <= 1'b0;
     end
   end
 
-  for (genvar bit_index = 0; bit_index < CLK_STATUS_W; bit_index++) begin : g_status_sync
-    lb_sync #(
-        .RESET_VALUE(1'b0)
-    ) u_sync_status (
-        .clk     (tck),
-        .rst_n   (trst_n),
-        .data_in (status_q[bit_index]),
-        .data_out(status_seen[bit_index])
-    );
+  // tck side. The snapshot is sampled on every edge, and a take keeps it only
+  // when the last two samples agree. A clk reset can change the snapshot while
+  // an acknowledge that it cut short is still crossing, and that take is dropped.
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      status_stage_q <= '0;
+      status_check_q <= '0;
+    end else begin
+      status_stage_q <= snapshot_q;
+      status_check_q <= status_stage_q;
+    end
   end
 
-  assign tap_status = {abandoned_q, status_seen};
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      status_request_q <= 1'b0;
+      status_view_q    <= '0;
+    end else if (!status_request_q && !status_acknowledge_seen) begin
+      status_request_q <= 1'b1;
+    end else if (status_request_q && status_acknowledge_seen) begin
+      status_request_q <= 1'b0;
+      if (status_stage_q == status_check_q) begin
+        status_view_q <= status_stage_q;
+      end
+    end
+  end
+
+  assign tap_status = {abandoned_q, status_view_q};
 
 `ifndef SYNTHESIS
   property p_request_held;
@@ -373,6 +426,29 @@ module lb_jtag_bridge
   endproperty
   a_serve_once :
   assert property (p_serve_once);
+
+  // A TAP reset between two edges drops the request and sets the synchronized
+  // acknowledge to its reset value, which the consequent allows.
+  property p_status_request_held;
+    @(posedge tck) disable iff (!trst_n)
+        status_request_q && !status_acknowledge_seen |=> status_request_q || status_acknowledge_seen;
+  endproperty
+  a_status_request_held :
+  assert property (p_status_request_held);
+
+  property p_status_acknowledge_held;
+    @(posedge clk) disable iff (!rst_n) status_acknowledge_q && status_request_seen |=> status_acknowledge_q;
+  endproperty
+  a_status_acknowledge_held :
+  assert property (p_status_acknowledge_held);
+
+  property p_snapshot_held;
+    @(posedge clk) disable iff (!rst_n) status_acknowledge_q || !status_request_seen |=> $stable(
+        snapshot_q
+    );
+  endproperty
+  a_snapshot_held :
+  assert property (p_snapshot_held);
 `endif
 
 endmodule

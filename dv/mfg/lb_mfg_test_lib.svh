@@ -2,6 +2,7 @@
 
   localparam int unsigned JTAG_IDLE = 32;
   localparam int unsigned JTAG_DR_W = 64;
+  localparam int unsigned STATUS_AGE_TCK = 12;
 
   task automatic wait_cycles(longint unsigned count);
     repeat (count) @(posedge clk);
@@ -191,9 +192,14 @@
     return {abandoned_seen, jtag_refused_expected, status[8], status[6], status[3:0]};
   endfunction
 
+  // A capture may be up to 12 tck plus 8 clk periods old, so the check idles 12 tck
+  // first. With the scan's own Select-DR and Capture-DR the capture comes 14 tck after a
+  // change that happened before the call.
   task automatic jtag_status_check(logic [STATUS_DR_W-1:0] mask = '1);
     logic [STATUS_DR_W-1:0] value;
     logic [STATUS_DR_W-1:0] expected;
+    if (ir_loaded != IR_STATUS) jtag_ir(IR_STATUS);
+    u_jtag.idle(STATUS_AGE_TCK);
     jtag_status(value);
     expected = jtag_status_expected();
     if (!refused_known) mask[6] = 1'b0;

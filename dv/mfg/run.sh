@@ -29,14 +29,19 @@ mkdir -p "$build"
     rtl/lb_lint.vlt > "$build/build.log" 2>&1 || { tail -40 "$build/build.log"; echo FAIL; exit 1; }
 ) 9> "$build.lock"
 
+# The runner gives every listed test a folder of its own (LB_BUILD_DIR), so a test listed
+# twice with different plusargs keeps its own files
+out=${LB_BUILD_DIR:-$build}
+mkdir -p "$out"
+
 # A compressed test first writes what it needs from the encoder, which writes the channel
 # data and care bits that the test then reads
-log=$build/$test.log
-request=$build/$test.request
-patterns=$build/$test.patterns
+log=$out/$test.log
+request=$out/$test.request
+patterns=$out/$test.patterns
 rm -f "$request" "$patterns"
-if ! "$build/lb_mfg_tb" +TEST="$test" +cube_request="$request" "$@" > "$build/$test.request.log" 2>&1; then
-  cat "$build/$test.request.log"
+if ! "$build/lb_mfg_tb" +TEST="$test" +cube_request="$request" "$@" > "$out/$test.request.log" 2>&1; then
+  cat "$out/$test.request.log"
   echo FAIL
   exit 1
 fi

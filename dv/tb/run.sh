@@ -34,7 +34,10 @@ mkdir -p "$build"
 
 # The wall-clock time goes before a repeat of the result, so the last line is still PASS or
 # FAIL, also when one of the design's own assertions stopped the simulation
-log=$build/$test.log
+# The runner gives every listed test a folder of its own (LB_BUILD_DIR), so a test listed
+# twice with different plusargs keeps its own log
+log=${LB_BUILD_DIR:-$build}/$test.log
+mkdir -p "$(dirname "$log")"
 start=$(date +%s.%N)
 set +e
 "$build/lb_tb" +TEST="$test" "$@" 2>&1 | tee "$log"

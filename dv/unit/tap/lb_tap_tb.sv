@@ -22,7 +22,7 @@ module lb_tap_tb
   localparam realtime CLK_PERIOD = 1.667;
   localparam realtime TCK_PERIOD = 37.3;
   // Cycles in Run-Test/Idle after Update-DR, the specification's minimum
-  localparam int IDLE_AFTER_UPDATE = 2;
+  localparam int IDLE_AFTER_UPDATE = 3;
 
   // Clocks and resets
   logic clk;
