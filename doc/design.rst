@@ -203,10 +203,10 @@ until it has seen it low.
 The STATUS bits take a second handshake of the same kind, kept running all the
 time. ``tck`` raises ``status_request_q`` whenever it has seen the acknowledge
 low. The ``clk`` side loads all seven bits into ``snapshot_q`` in the cycle in
-which it raises ``status_acknowledge_q``, and loads nothing else until the
-request has fallen and been answered, so ``snapshot_q`` is steady whenever
+which it raises ``status_acknowledge_q``, and loads nothing more until the
+request has fallen and risen again, so ``snapshot_q`` is steady whenever
 ``tck`` may be looking at it. ``tck`` samples ``snapshot_q`` on every edge into
-two flops and, when it sees the acknowledge, copies the older sample into
+two flops and, when it sees the acknowledge, copies the sample into
 ``status_view_q`` if both agree, then drops the request. The TAP captures
 ``status_view_q``, so a capture always holds one ``clk`` cycle of status. We
 need the agreement check only around a ``clk``-domain reset. The reset clears

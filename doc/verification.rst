@@ -132,6 +132,16 @@ seeds.
        ``regacc``, ``jtag_start`` and ``status_poll`` again, with the
        metastability model of ``lb_sync`` on (``+lb_sync_random``)
 
+With the metastability model off, every synchronizer in simulation takes
+exactly two edges, and a crossing that is only correct at that latency passes.
+Two faults showed up once the model was on. On a copy of the design with the
+former STATUS crossing, one synchronizer per bit, ``status_poll`` passes with
+the model off and fails with it on (31 captures in 64 runs showed a mix of two
+cycles, such as DONE with LOCK but without FAIL). And the unit test ``tap``
+failed at the REGACC turnaround of two Run-Test/Idle cycles, because one
+missed setup on the acknowledge delays the result by one ``tck`` cycle, so the
+specification now asks for three.
+
 Mutants
 -------
 
