@@ -23,7 +23,9 @@
     forever begin
       @(posedge tck);
       #(0.1ns);
-      if (previous == CAPTURE_DR && ir_loaded == IR_STATUS) poll_capture_edges.push_back(edge_count);
+      if (previous == CAPTURE_DR && ir_loaded == IR_STATUS) begin
+        poll_capture_edges.push_back(edge_count);
+      end
       previous = u_jtag.state;
     end
   endtask
@@ -31,7 +33,8 @@
   // The states a run passes through, in order: before the start, running, running with
   // the lock raised by a mismatch, done
   function automatic void poll_states(bit lock_before, logic [STATUS_DR_W-1:0] start_state,
-                                      bit failing, output logic [STATUS_DR_W-1:0] states[POLL_STATES],
+                                      bit failing,
+                                      output logic [STATUS_DR_W-1:0] states[POLL_STATES],
                                       output bit present[POLL_STATES]);
     logic [STATUS_DR_W-1:0] fixed;
     fixed = {abandoned_seen, jtag_refused_expected, 6'b000000};
@@ -60,14 +63,16 @@
       end
     end
     sb.check(found >= 0, capture,
-             $sformatf("STATUS %b is no state of the run at or after %b", value, states[last_state]));
+             $sformatf("STATUS %b is no state of the run at or after %b", value,
+                       states[last_state]));
     if (found < 0) return;
     last_state = found;
     sb.check(!(capture <= done_edge && found == 3), capture,
              $sformatf("STATUS %b shows DONE %0d edges before it", value, done_edge - capture));
     if (done_edge == POLL_UNKNOWN) return;
     sb.check(!(capture >= done_edge + POLL_BOUND && found != 3), capture,
-             $sformatf("STATUS %b still without DONE %0d edges after it", value, capture - done_edge));
+             $sformatf("STATUS %b still without DONE %0d edges after it", value,
+                       capture - done_edge));
     sb.check(!(capture >= accept_edge + POLL_BOUND && found == 0), capture,
              $sformatf("STATUS %b still without BUSY %0d edges after the start", value,
                        capture - accept_edge));
@@ -107,6 +112,7 @@
     int unsigned passes;
     int unsigned fails;
     int unsigned captures;
+    string summary;
     watchdog_limit = 2_000_000;
     reset_block(5);
     reset_tap();
@@ -173,7 +179,8 @@
                      last_state);
         end
       join
-      sb.check(sb.result.fail == failing && sb.result.pass == !failing && sb.lock == failing, edge_count,
+      sb.check(sb.result.fail == failing && sb.result.pass == !failing && sb.lock == failing,
+               edge_count,
                $sformatf("run %0d: pass %0b fail %0b lock %0b, expected a %s", r, sb.result.pass,
                          sb.result.fail, sb.lock, failing ? "fail" : "pass"));
       sb.check(last_state == 3, edge_count,
@@ -186,7 +193,13 @@
     foreach (poll_offsets[offset]) captures += poll_offsets[offset];
     $display("%0d runs (%0d passing, %0d failing), %0d captures within %0d edges of DONE",
              POLL_RUNS, passes, fails, captures, POLL_BOUND);
-    foreach (poll_offsets[offset]) begin
-      $display("  tck period %0d from DONE: %0d captures", offset, poll_offsets[offset]);
+    for (int offset = -14; offset <= 13; offset++) begin
+      if (!poll_offsets.exists(offset)) poll_offsets[offset] = 0;
+      summary = {summary, $sformatf(" %0d", poll_offsets[offset])};
+      if (offset >= -12 && offset <= 12) begin
+        sb.check(poll_offsets[offset] != 0, edge_count,
+                 $sformatf("no capture in tck period %0d from DONE", offset));
+      end
     end
+    $display("captures per tck period from 14 before DONE to 13 after:%s", summary);
   endtask
