@@ -784,7 +784,8 @@ after it was taken.
 
 The snapshot is taken only while the ``clk`` domain is out of reset. During a
 reset of the ``clk`` domain, and for up to the same bound after its release, a
-capture can still return the last snapshot from before the reset. A snapshot
+capture can still return the last snapshot from before the reset, or the
+status as the reset sets it. A snapshot
 that a ``clk``-domain reset changes while ``tck`` is keeping it is dropped, and
 the next round replaces it. A TAP reset by ``trst_n`` clears the copy on the
 ``tck`` side, so STATUS captures zero in bits 0 to 6 until the first snapshot
