@@ -244,6 +244,5 @@ Known issues
        uses exactly that cycle, so the assertion is one cycle stricter than
        the specification. The assertion must allow that cycle (or be left out
        while the model is on) before the rest of these tests can show
-       anything. ``reset_cases_post_meta`` was not run, and it has the same
-       assertion. The same tests pass with the model off.
+       anything. The same tests pass with the model off.
 
