@@ -139,6 +139,28 @@ seeds.
        fault injection
    * - ``tap_states``, ``regacc``, ``jtag_start``, ``comp_default``, ``comp_mixed``, ``mode_switch``
      - the manufacturing build over JTAG and the tester channels
+   * - ``status_poll``
+     - STATUS captured over JTAG across the start and DONE of 64 short runs,
+       passing and failing in random order, with the capture swept over one
+       scan period from run to run. Every capture must be one of the states the
+       model gives for the run, in order, and must show DONE once it is 12
+       ``tck`` plus 8 ``clk`` periods old
+   * - ``_meta`` tests
+     - ``pmu_cases``, ``abort_sweep``, ``abort_run``, ``lock_cases``,
+       ``reset_cases``, ``reset_cases_post``, ``tap``, ``tap_states``,
+       ``regacc``, ``jtag_start`` and ``status_poll`` again, with the
+       metastability model of ``lb_sync`` on (``+lb_sync_random``)
+
+With the metastability model off, every synchronizer in simulation takes
+exactly two edges, and a crossing that is only correct at that latency passes.
+Two faults showed up once the model was on. On a copy of the design with the
+former STATUS crossing, one synchronizer per bit, ``status_poll`` passes with
+the model off and fails with it on (31 captures in 64 runs showed a mix of two
+cycles, such as DONE with LOCK but without FAIL). And the unit test ``tap``
+failed at the REGACC turnaround of two Run-Test/Idle cycles, because one
+missed setup on the acknowledge delays the result by one ``tck`` cycle, so the
+specification now asks for three. The field tests with the model on stop
+early on an assertion of ``lb_pwr`` (see the known issues).
 
 Formal proofs
 -------------
@@ -826,3 +848,32 @@ Known issues
        ``clk`` performs, and acknowledges, after the next Update-DR has raised
        its request, so the two can be confused when ``clk`` is much slower
        than ``tck``.
+   * - hold cost measured at 1,024 patterns only
+     - The netlist test has no switch for holding or uniform weights yet.
+   * - full fault lists not graded
+     - About three hours of one core; only the 2,000-fault samples were run.
+   * - coverage and formal targets
+     - Line and branch coverage and SymbiYosys proofs are not set up.
+   * - ``make pnr``
+     - Not set up. ``make synth`` times the synthesized netlist before
+       placement only, and the manufacturing build is not synthesized yet.
+   * - RAM X in the fault grader
+     - The grader is two-valued and holds the RAM outputs at zero, which is
+       optimistic for faults that reach the masked chains' logic.
+   * - REGACC result across a ``clk``-domain reset
+     - Found by reasoning, with no test that can show it in two-state
+       simulation. The reset clears the bridge's result and read-data
+       registers at once, and an acknowledge that was already crossing to
+       ``tck`` can let ``tck`` take them as they change, so the capture can mix
+       the access's own result with RESULT 3. The STATUS handshake guards the
+       same case with a second sample, and the REGACC path does not yet.
+   * - ``pmu_cases_meta``, ``abort_sweep_meta``, ``abort_run_meta``, ``lock_cases_meta``, ``reset_cases_meta``, ``reset_cases_post_meta``
+     - Each stops within its first abort on ``a_abort_bound`` in ``lb_pwr``,
+       which expects the outputs safe two edges after the abort is first
+       sampled, as with an ideal synchronizer. The specification's
+       ABORT_BOUND of 4 cycles counts one cycle of missed setup, and the model
+       uses exactly that cycle, so the assertion is one cycle stricter than
+       the specification. The assertion must allow that cycle (or be left out
+       while the model is on) before the rest of these tests can show
+       anything. The same tests pass with the model off.
+
