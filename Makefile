@@ -123,6 +123,11 @@ netlist-check: netlist
 xreach: netlist
 	$(PYTHON) dv/netlist/xreach.py
 
+# POST weight sets and schedule chosen on the CUT netlist, a committed case file
+.PHONY: weights
+weights: netlist
+	$(PYTHON) dv/program/select_weights.py
+
 # Stuck-at and transition fault coverage of the CUT netlist on logged patterns, outside make test
 .PHONY: coverage
 coverage: netlist
