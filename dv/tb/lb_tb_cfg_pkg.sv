@@ -3,6 +3,7 @@ package lb_tb_cfg_pkg;
   import lb_pkg::*;
 
   `include "post_golden.svh"
+  `include "post_weights.svh"
 
   localparam logic [STIM_MAX_W-1:0] STIM_SAFE = 32'h0000_0000;
 
@@ -28,44 +29,35 @@ package lb_tb_cfg_pkg;
     return lb_tb_cut_pkg::X_SOURCE_CHAINS;
   endfunction
 
-  // Weight sets: 0 uniform, 1 a spread of every code, 2 biased to 1/4 and 3/4 (skipped
-  // by the schedule), 3 biased to the extremes with the reserved codes mixed in
+  // Weight sets and schedule from dv/program/select_weights.py
   function automatic logic [NUM_WSETS-1:0][WCODE_W-1:0][NUM_CHAINS-1:0] post_weight_planes();
     logic [NUM_WSETS-1:0][WCODE_W-1:0][NUM_CHAINS-1:0] planes;
-    logic [WCODE_W-1:0] code;
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      for (int s = 0; s < NUM_WSETS; s++) begin
-        case (s)
-          0: code = WEIGHT_1_2;
-          1: code = WCODE_W'(c % 5);
-          2: code = c[0] ? WEIGHT_3_4 : WEIGHT_1_4;
-          default: code = WCODE_W'((3 * c + 1) % 8);
-        endcase
-        for (int b = 0; b < WCODE_W; b++) planes[s][b][c] = code[b];
+    for (int s = 0; s < NUM_WSETS; s++) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        for (int b = 0; b < WCODE_W; b++) planes[s][b][c] = POST_WEIGHT_CODES[s][c][b];
       end
     end
     return planes;
   endfunction
 
-  // POST: the default program of the specification with holding on, the X sources
-  // masked in every interval and a schedule that switches sets on reseed patterns
-  // (200 + 312 = 512 and 512 + 512 = 1024)
+  // POST: the default program of the specification with 4 core and 4 half pulses, which
+  // fit the 24-cycle window with SE_LEAD 3 and SE_TRAIL 2 (W_min is 24). The schedule gives
+  // every set a quarter of each interval, so the switch back to set 0 falls on a reseed.
   function automatic lb_prog_t post_program();
     lb_prog_t prog;
     prog = LB_PROG_DEFAULT;
     prog.shift_len = 9'd256;
     prog.shift_div = 5'd4;
     prog.window = 8'd24;
-    prog.core_pulses = 2'd1;
-    prog.half_pulses = 2'd1;
+    prog.core_pulses = 2'd3;
+    prog.half_pulses = 2'd3;
+    prog.se_lead = 4'd3;
+    prog.se_trail = 4'd2;
     prog.patterns = 16'd512;
     prog.intervals = 4'd8;
     prog.hold_density = 4'd12;
     prog.hold_enable = '1;
-    prog.run_length[0] = 16'd200;
-    prog.run_length[1] = 16'd312;
-    prog.run_length[2] = 16'd0;
-    prog.run_length[3] = 16'd512;
+    prog.run_length = POST_RUN_LENGTH;
     prog.rereset = 8'd16;
     prog.iso_hold = 8'd16;
     for (int k = 0; k < NUM_INTERVALS; k++) prog.x_mask[k] = cut_x_sources();

@@ -82,6 +82,7 @@ missing file, a crash or a time-out is a failure.
 | `make golden` | regenerates the POST golden signatures from the reference model |
 | `make netlist`, `make netlist-check`, `make xreach` | the CUT gate netlist in kyupy: signatures and X reach |
 | `make synth` | ASAP7 synthesis of `lb_field` in the OpenROAD flow and its slow-corner timing at 600 MHz |
+| `make weights` | regenerates the POST weight sets and schedule (`dv/tests/cases/post_weights.svh`) from the CUT netlist with `dv/program/select_weights.py` |
 | `make toggles` | mean CUT toggles per shift cycle with holding off and on |
 | `make coverage` | stuck-at and transition fault grading of the CUT netlist on a fixed fault sample |
 | `make format-check` | fails if an `rtl/*.sv` file differs from `verible-verilog-format` output |
@@ -107,11 +108,11 @@ and each mutant. It exits non-zero if any of them failed.
 | default POST run length (4,096 patterns, L = 256, D = 4, W = 24) | 4,293,689 cycles = 4,292,608 + 24 + 1,024 + 16 + 16 + 1 | formula exactly | `make test TESTS=post_default` |
 | interval signatures, RTL against the kyupy netlist and fold model | bit for bit on every interval checked | bit for bit | `make netlist-check`, `make test TESTS="netlist_sig_default netlist_sig_mixed"` |
 | chains that can capture an X (4 core then 4 half pulses) | 20 and 21, equal to `x_source_chains` | contained | `make xreach` |
-| mean CUT toggles per shift cycle, hold on (d = 12) against hold off | 27.6% | at most 30% | `make toggles` |
-| stuck-at coverage, 4,096 weighted patterns | 87.05% (2,000-fault sample, 85.5 to 88.5) | 95%, missed | `make coverage` |
-| transition coverage, 4,096 weighted patterns | 52.40% (same sample, 50.2 to 54.6) | 85%, missed | `make coverage` |
-| weighted over uniform stuck-at | +3.75 points | at least 5, missed | `make coverage` |
-| stuck-at cost of holding at d = 12 (1,024 patterns) | −1.0 points | at most 2 | `make coverage` |
+| mean CUT toggles per shift cycle, hold on (d = 12) against hold off | 28.1% | at most 30% | `make toggles` |
+| stuck-at coverage, 4,096 weighted patterns | 87.90% (2,000-fault sample, 86.4 to 89.3) | 95%, missed | `dv/fault/run.sh weighted` |
+| transition coverage, 4,096 weighted patterns | 53.20% (2,000-fault sample, 51.0 to 55.4) | 85%, missed | `dv/fault/run.sh weighted` |
+| weighted over uniform stuck-at | +3.75 points with the earlier program, not repeated | at least 5, missed | `make coverage` |
+| stuck-at cost of holding at d = 12 (1,024 patterns) | −1.0 points with the earlier program, not repeated | at most 2 | `make coverage` |
 | `lb_field` synthesis on ASAP7, slow corner, 600 MHz | 19,560 cells, 2,703 µm², worst setup slack +112 ps | no negative slack | `make synth` |
 
 ## Known issues
