@@ -150,6 +150,11 @@ netlist-check: netlist
 xreach: netlist
 	$(PYTHON) dv/netlist/xreach.py
 
+# POST weight sets and schedule chosen on the CUT netlist, a committed case file
+.PHONY: weights
+weights: netlist
+	$(PYTHON) dv/program/select_weights.py
+
 # Stuck-at and transition fault grading of the CUT netlist on logged patterns, outside make
 # test: a fixed fault sample (faults) or the full collapsed lists over JOBS processes
 FAULT_PKGS := kyupy==0.0.5 numba==0.68.1 python-sat==1.9.dev24

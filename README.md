@@ -84,6 +84,7 @@ missing file, a crash or a time-out is a failure.
 | `make netlist`, `make netlist-check`, `make xreach` | the CUT gate netlist in kyupy: signatures and X reach |
 | `make synth` | ASAP7 synthesis of each build in the OpenROAD flow (`build/synth/<build>`) and its timing before placement at 600 MHz |
 | `make pnr` | layout of each build whole in the OpenROAD flow (`build/pnr/<build>`), checked by `syn/pnr_report.tcl`; `NUM_CORES` defaults to `nproc` |
+| `make weights` | regenerates the POST weight sets and schedule (`dv/tests/cases/post_weights.svh`) from the CUT netlist with `dv/program/select_weights.py` |
 | `make toggles` | mean CUT toggles per shift cycle with holding off and on |
 | `make faults` | stuck-at and transition fault grading of the CUT netlist on a fixed 2,000-fault sample, weighted against uniform patterns and hold off against hold on, at 4,096 patterns |
 | `make faults-full` | the full collapsed stuck-at and transition lists, spread over `JOBS` processes (default `nproc`), outside CI |
@@ -113,7 +114,7 @@ exits non-zero if any check failed.
 | default POST run length (4,096 patterns, L = 256, D = 4, W = 24) | 4,293,689 cycles = 4,292,608 + 24 + 1,024 + 16 + 16 + 1 | formula exactly | `make test TESTS=post_default` |
 | interval signatures, RTL against the kyupy netlist and fold model | bit for bit on every interval checked | bit for bit | `make netlist-check`, `make test TESTS="netlist_sig_default netlist_sig_mixed"` |
 | chains that can capture an X (4 core then 4 half pulses) | 20 and 21, equal to `x_source_chains` | contained | `make xreach` |
-| mean CUT toggles per shift cycle, hold on (d = 12) against hold off | 27.6% | at most 30% | `make toggles` |
+| mean CUT toggles per shift cycle, hold on (d = 12) against hold off | 28.1% | at most 30% | `make toggles` |
 | `rtl/` line and branch coverage, `lb_field` (36 of 38 tests) | 99.0% of lines, 99.1% of branches | 90% each | `make coverage` |
 | `rtl/` line and branch coverage, `lb_mfg` (same data) | 99.2% of lines, 99.4% of branches | 90% each | `make coverage` |
 | `make test` on two cores, machine load 25 to 37 | 3,946 s, 39 passed, 4 failed (three time-outs) | a whole CI run well inside two hours | `.ci/run` |
