@@ -20,6 +20,9 @@ module lb_acc_bench
   localparam logic [11:0] A_ID = 12'h008;
   localparam logic [11:0] A_SHIFT = 12'h010;
 
+  // Cycles a JTAG access may wait for its slot
+  localparam int JTAG_WAIT = 8;
+
   logic              clk;
   logic              rst_n;
   apb_req_t          apb_req;
@@ -39,6 +42,12 @@ module lb_acc_bench
   logic              sig_valid;
   logic       [ 2:0] sig_interval;
   logic       [63:0] sig_value;
+
+  // JTAG access port
+  logic              jtag_valid;
+  logic              jtag_write;
+  logic       [ 9:0] jtag_addr;
+  logic       [31:0] jtag_wdata;
 
   // Signature store model
   logic       [63:0] model_sig    [8];
@@ -65,10 +74,10 @@ module lb_acc_bench
       .clear_done  (clear_done),
       .clear_missed (clear_missed),
       .irq_enable   (irq_enable),
-      .jtag_valid   (1'b0),
-      .jtag_write   (1'b0),
-      .jtag_addr    ('0),
-      .jtag_wdata   ('0),
+      .jtag_valid   (jtag_valid),
+      .jtag_write   (jtag_write),
+      .jtag_addr    (jtag_addr),
+      .jtag_wdata   (jtag_wdata),
       .jtag_done    (jtag_done),
       .jtag_error   (jtag_error),
       .jtag_rdata   (jtag_rdata),
@@ -347,12 +356,15 @@ module lb_acc_bench
     check_prog("in reset");
   endtask
 
-  // Strobes only in an access phase, and the JTAG port stays quiet
+  // Strobes only in an access phase, and the JTAG port stays quiet unless
+  // asked in the manufacturing build
   always @(negedge clk) begin
     if (!(apb_req.psel && apb_req.penable))
       check(!apb_start && !clear_done && !clear_missed, "strobe outside an access phase");
     if (!rst_n) check(apb_rsp.pready === 1'b0, "pready high in reset");
-    check(!jtag_done && !jtag_start, "JTAG port active with no request");
+    if (!(CFG.mfg && jtag_valid)) check(!jtag_done, "JTAG port active with no request");
+    check(!jtag_start, "JTAG start with no START write");
+    check(!(jtag_done && apb_req.psel && apb_req.penable), "JTAG access served in an APB access phase");
   end
 
   // Interval signatures: written at each compare and cleared when BUSY rises
@@ -381,6 +393,84 @@ module lb_acc_bench
     end
   end
 
+  // One JTAG access, raised one step after a clock edge and held until served.
+  // The field build has no JTAG slot, so there it must never be served.
+  task automatic jtag_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata);
+    bit served;
+    bit expect_err;
+    int a;
+    a          = int'(addr);
+    jtag_valid = 1'b1;
+    jtag_write = write;
+    jtag_addr  = addr[11:2];
+    jtag_wdata = wdata;
+    served     = 1'b0;
+    for (int cycle = 0; cycle < JTAG_WAIT && !served; cycle++) begin
+      #1;
+      served = jtag_done;
+      if (!served) begin
+        @(posedge clk);
+        #1;
+      end
+    end
+    if (!CFG.mfg) begin
+      check(!served, "JTAG access served in the field build");
+    end else if (!served) begin
+      error($sformatf("JTAG access to %03h not served in %0d cycles", a, JTAG_WAIT));
+    end else begin
+      expect_err = !is_mapped(a) || (write && busy && a != 'h000);
+      check(jtag_error === expect_err, $sformatf(
+            "JTAG %s %03h error %b, expected %b", write ? "write" : "read", a, jtag_error, expect_err));
+      if (!write && is_mapped(a))
+        check(jtag_rdata === expected_read(a), $sformatf(
+              "JTAG read %03h gave %08h, expected %08h", a, jtag_rdata, expected_read(a)));
+      @(posedge clk);
+      if (write && !expect_err && is_rw(a))
+        model_word[a] = (model_word[a] & ~impl_mask[a]) | (wdata & impl_mask[a]);
+    end
+    #1;
+    jtag_valid = 1'b0;
+    jtag_write = 1'($urandom);
+    jtag_addr  = 10'($urandom);
+    jtag_wdata = $urandom;
+  endtask
+
+  // A JTAG access raised a few cycles before or after an APB transfer starts.
+  // The two never share a cycle, so each sees only its own register.
+  task automatic jtag_meets_apb(int offset);
+    logic [31:0] rdata;
+    logic        err;
+    int          jtag_target;
+    int          apb_target;
+    bit          jtag_write_op;
+    jtag_target   = rw_addresses[$urandom_range(1, rw_addresses.size() - 1)];
+    apb_target    = rw_addresses[$urandom_range(1, rw_addresses.size() - 1)];
+    jtag_write_op = 1'($urandom);
+    if ($urandom_range(0, 4) == 0) jtag_target = $urandom_range(0, 'h3FF) & 'hFFC;
+    if (jtag_target == 'h004) jtag_write_op = 1'b0;
+    fork
+      begin
+        repeat (offset < 0 ? -offset : 0) begin
+          @(posedge clk);
+          #1;
+        end
+        if ($urandom_range(0, 1) == 0) apb(12'(apb_target), 1'b0, $urandom, 4'($urandom), 1'b0,
+                                            rdata, err);
+        else apb(12'(apb_target), 1'b1, $urandom, 4'hF, 1'b0, rdata, err);
+      end
+      begin
+        repeat (offset > 0 ? offset : 0) begin
+          @(posedge clk);
+          #1;
+        end
+        jtag_access(jtag_write_op, 12'(jtag_target), $urandom & 32'hFFFF_FFFE);
+      end
+    join
+    @(posedge clk);
+    #1;
+    check_prog("after JTAG and APB");
+  endtask
+
   function automatic logic [11:0] random_address();
     case ($urandom_range(
         0, 9
@@ -399,6 +489,10 @@ module lb_acc_bench
     logic [31:0] rdata;
     logic err;
     int a;
+    jtag_valid = 1'b0;
+    jtag_write = 1'b0;
+    jtag_addr  = '0;
+    jtag_wdata = '0;
     done = 1'b0;
     errors = 0;
     checks = 0;
@@ -596,6 +690,10 @@ module lb_acc_bench
         #1;
       end
     end
+
+    // JTAG accesses around APB transfers, in every cycle offset
+    set_busy(1'b0, 1'b0);
+    for (int i = 0; i < 300; i++) jtag_meets_apb(i % 7 - 3);
 
     done = 1'b1;
   end

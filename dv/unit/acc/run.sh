@@ -23,7 +23,7 @@ if command -v ccache >/dev/null; then
   export OBJCACHE=${OBJCACHE:-ccache}
   export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
 fi
-timeout 120 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+timeout 600 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
   -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   -Mdir "$build/obj" --top-module lb_acc_tb \
   "$root/rtl/lb_pkg.sv" "$root/rtl/lb_const_pkg.sv" "$root/rtl/lb_acc.sv" \
