@@ -608,6 +608,26 @@ module lb_tap_tb
     run_end();
   endtask
 
+  // STATUS bit 6 follows JTAG starts only. Other accesses leave it as it is,
+  // whether accepted or refused, and so does a read of CTRL with bit 0 set.
+  task automatic test_refused_flag();
+    post_pending();
+    regacc(1'b1, A_CTRL, 32'h0000_0001, "start under POST");
+    regacc(1'b0, A_ID, '0, "flush");
+    run_end();
+    regacc(1'b1, A_SHIFT, $urandom, "write after a refused start");
+    regacc(1'b0, A_CTRL, 32'h0000_0001, "CTRL read with bit 0 set");
+    regacc(1'b0, A_ID, '0, "flush");
+    status_scan("refused flag after other accesses");
+
+    regacc(1'b1, A_CTRL, 32'h0000_0001, "accepted start");
+    regacc(1'b1, A_SHIFT, $urandom, "locked write");
+    regacc(1'b1, 'h00C, $urandom, "unmapped write");
+    regacc(1'b0, A_ID, '0, "flush");
+    status_scan("clear flag after refused accesses");
+    run_end();
+  endtask
+
   // RESULT 1 while in flight, then the access ends
   task automatic test_busy_capture();
     regacc_t captured;
@@ -1056,6 +1076,8 @@ module lb_tap_tb
     test_register_classes();
     $display("start and lock");
     test_start_and_lock();
+    $display("refused start flag");
+    test_refused_flag();
     $display("busy capture");
     test_busy_capture();
     $display("APB and JTAG collisions");

@@ -13,7 +13,7 @@ if command -v ccache >/dev/null; then
   export CCACHE_DIR="${build}/ccache"
 fi
 
-if ! timeout 300 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+if ! timeout 900 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
   -CFLAGS -O1 --timescale 1ns/1ps --top-module lb_tap_tb --Mdir "${build}/obj" -o lb_tap_tb \
   "${root}/rtl/lb_pkg.sv" \
   "${root}/rtl/lb_sync.sv" \
