@@ -16,9 +16,12 @@ import run_tests  # noqa: E402
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = Path("dv/mutants.tsv")
 UNITS = Path("dv/mutant_units.list")
+NOTES = Path("dv/mutant_notes.list")
 COLUMNS = ("id", "unit", "file", "line", "kind", "operator", "old", "new", "test")
 COUNT = 30
 LINT_TIMEOUT = 300
+EQY_TIMEOUT = 3600
+MAX_WAIVED = 2
 
 # Files that hold no unit logic
 WRAPPERS = {"lb_sync", "lb_rst_sync", "lb_iso_cell", "lb_clk_gate"}
@@ -93,6 +96,29 @@ def read_table(root):
 def write_table(root, rows):
     lines = ["\t".join(COLUMNS)] + ["\t".join(row.fields()) for row in rows]
     (root / TABLE).write_text("\n".join(lines) + "\n", encoding="utf-8")
+
+
+def read_notes(root):
+    """Mutants settled without a test: id to (fate, eqy config or None, reason)."""
+    path = root / NOTES
+    notes = {}
+    if not path.is_file():
+        return notes
+    for number, line in enumerate(path.read_text(encoding="utf-8").splitlines(), 1):
+        fields = line.split("#", 1)[0].split(None, 3)
+        if not fields:
+            continue
+        if len(fields) >= 4 and fields[1] == "equivalent":
+            notes[fields[0]] = ("equivalent", fields[2], fields[3])
+        elif len(fields) >= 3 and fields[1] == "waived":
+            notes[fields[0]] = ("waived", None, " ".join(fields[2:]))
+        else:
+            raise ValueError(f"{path}:{number}: expected 'id equivalent config reason' "
+                             "or 'id waived reason'")
+    waived = [name for name, note in notes.items() if note[0] == "waived"]
+    if len(waived) > MAX_WAIVED:
+        raise ValueError(f"{path}: {len(waived)} waivers, at most {MAX_WAIVED} are allowed")
+    return notes
 
 
 def joined_units(root):
@@ -323,8 +349,9 @@ def build_list(root, path):
     return None
 
 
-def builds(root, path, number, new_text):
-    """Verilator lint of the build that holds the file, with the mutated line."""
+def builds(root, path, number, new_text, strict=False):
+    """Verilator lint of the build that holds the file, with the mutated line. A new row
+    must pass the -Wall lint of make lint, because some unit tests build with -Wall."""
     filelist = build_list(root, path)
     if filelist is None:
         return False, f"{path} is in no rtl/*.f"
@@ -335,7 +362,8 @@ def builds(root, path, number, new_text):
         mutated.write_text("\n".join(lines) + "\n", encoding="utf-8")
         entries = [mutated if entry == root / path else entry
                    for entry in run_tests.read_filelist(filelist, root)]
-        command = ["verilator", "--lint-only", "--top-module", filelist.stem,
+        waivers = ["-Wall", str(root / "rtl" / "lb_lint.vlt")] if strict else []
+        command = ["verilator", "--lint-only", *waivers, "--top-module", filelist.stem,
                    *[str(entry) for entry in entries]]
         try:
             process = subprocess.run(command, cwd=root, capture_output=True, text=True,
@@ -346,15 +374,14 @@ def builds(root, path, number, new_text):
 
 
 def locate(root, row):
-    """Line number of the row's old text, following the line if it moved."""
+    """Line of the row's old text nearest to its recorded line, so that an edit elsewhere
+    in the file moves the row instead of dropping it."""
     path = root / row.file
     if not path.is_file():
         return None
     lines = path.read_text(encoding="utf-8").splitlines()
-    if row.line <= len(lines) and lines[row.line - 1].strip() == row.old:
-        return row.line
     matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row.old]
-    return matches[0] if len(matches) == 1 else None
+    return min(matches, key=lambda number: abs(number - row.line), default=None)
 
 
 def apply(root, row, number):
@@ -371,7 +398,7 @@ def draw(root, count):
     for row in rows:
         number = locate(root, row)
         if number is None:
-            print(f"drop {row.id}: its line is gone from {row.file}")
+            print(f"drop {row.id}: its old text is gone from {row.file}")
             continue
         text = (root / row.file).read_text(encoding="utf-8").splitlines()[number - 1]
         ok, _ = builds(root, row.file, number,
@@ -408,7 +435,7 @@ def draw(root, count):
         stuck_values = [name for name in applicable if name.startswith("stuck")]
         for operator in shuffled(logic) + shuffled(stuck_values):
             new_text = shuffled(mutate(text, operator), 1)[0]
-            ok, _ = builds(root, path, number, new_text)
+            ok, _ = builds(root, path, number, new_text, strict=True)
             if not ok:
                 continue
             row = Row(f"m{next_id:02d}", unit_of(path), path, number, kind, operator,
@@ -438,8 +465,27 @@ def copy_tree(root, destination):
     shutil.copytree(root, destination, ignore=ignore, symlinks=True)
 
 
+def prove(tree, config, log):
+    """eqy in the mutated copy, against the clean copy next to it."""
+    command = ["eqy", "-f", "-d", "build/eqy", "-j", str(run_tests.BUILD_JOBS), config]
+    try:
+        process = subprocess.run(command, cwd=tree, capture_output=True, text=True,
+                                 timeout=EQY_TIMEOUT)
+    except FileNotFoundError:
+        log.write_text("eqy not found\n", encoding="utf-8")
+        return "unproved", "eqy not found"
+    except subprocess.TimeoutExpired:
+        log.write_text(f"eqy timed out after {EQY_TIMEOUT} s\n", encoding="utf-8")
+        return "unproved", f"eqy timed out after {EQY_TIMEOUT} s"
+    log.write_text(process.stdout + process.stderr, encoding="utf-8")
+    if process.returncode == 0 and "DONE (PASS" in process.stdout:
+        return "equivalent", config
+    return "unproved", f"eqy did not prove {config}"
+
+
 def run(root, jobs, ids, keep):
     rows = read_table(root)
+    notes = read_notes(root)
     units = joined_units(root)
     if rows is None:
         if units:
@@ -458,24 +504,29 @@ def run(root, jobs, ids, keep):
     workers = max(1, jobs // run_tests.BUILD_JOBS)
 
     # Every catching test must pass on the unmutated tree first
-    needed = sorted({row.test for row in rows if row.test in tests})
+    needed = sorted({row.test for row in rows if row.test in tests and row.id not in notes})
     base = out / "base"
     baseline = {}
+    copy_tree(root, base)
     if needed:
-        copy_tree(root, base)
         runner = run_tests.Runner(base, base / "build" / "tests", jobs, python, cache)
         for result in runner.run_all([tests[name] for name in needed], lambda result: None):
             baseline[result.name] = result.status
             print(f"base     {result.name:<16} {result.status}", flush=True)
 
     def one(row):
-        if row.test not in tests:
+        fate, config, reason = notes.get(row.id, (None, None, None))
+        if fate == "waived":
+            return row, "waived", reason
+        if fate is None and row.test not in tests:
             return row, "error", f"no test {row.test} in dv/tests.list"
-        if baseline.get(row.test) != "PASS":
+        if fate is None and baseline.get(row.test) != "PASS":
             return row, "error", f"test {row.test} fails without the mutant"
         number = locate(root, row)
         if number is None:
-            return row, "gone", f"line gone from {row.file}"
+            return row, "gone", f"OLD TEXT GONE from {row.file}, the next draw drops this row"
+        if number != row.line:
+            print(f"moved     {row.id} {row.file}:{row.line} is now line {number}", flush=True)
         text = (root / row.file).read_text(encoding="utf-8").splitlines()[number - 1]
         ok, _ = builds(root, row.file, number, text[:len(text) - len(text.lstrip())] + row.new)
         if not ok:
@@ -483,6 +534,11 @@ def run(root, jobs, ids, keep):
         tree = out / row.id
         copy_tree(root, tree)
         apply(tree, row, number)
+        if fate == "equivalent":
+            status, reason = prove(tree, config, out / f"{row.id}.log")
+            if not keep:
+                shutil.rmtree(tree, ignore_errors=True)
+            return row, status, reason
         runner = run_tests.Runner(tree, tree / "build" / "tests", run_tests.BUILD_JOBS, python,
                                   cache)
         result = runner.run(tests[row.test])
@@ -506,7 +562,7 @@ def run(root, jobs, ids, keep):
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         for row, status, reason in pool.map(one, rows):
             results.append((row, status, reason))
-            print(f"{status:<9} {row.id} {row.unit:<6} {row.file}:{row.line} {row.operator}"
+            print(f"{status:<10} {row.id} {row.unit:<6} {row.file}:{row.line} {row.operator}"
                   f" ({row.test}){'  ' + reason if reason and status != 'killed' else ''}",
                   flush=True)
 
@@ -514,12 +570,15 @@ def run(root, jobs, ids, keep):
         handle.write("id\tunit\tstatus\treason\n")
         for row, status, reason in results:
             handle.write(f"{row.id}\t{row.unit}\t{status}\t{reason}\n")
-    known = run_tests.known_issues(ROOT, "mutant")
-    passed = sum(status == "killed" for _, status, _ in results)
-    listed = [row.id for row, status, _ in results if status != "killed" and row.id in known]
-    failed = len(results) - passed - len(listed)
-    for name in listed:
-        print(f"known issue, not counted: {name} ({known[name]})")
+    passed = sum(status in ("killed", "equivalent") for _, status, _ in results)
+    waived = [(row.id, reason) for row, status, reason in results if status == "waived"]
+    failed = len(results) - passed - len(waived)
+    for name, reason in waived:
+        print(f"waived, not counted: {name} ({reason})")
+    for row, status, reason in results:
+        if status == "gone":
+            print(f"GONE: the old text of {row.id} is no longer in {row.file}; run make "
+                  "mutants-draw to drop the row and draw its replacement")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

@@ -1,0 +1,19 @@
+# Equivalence of a mutated lb_tap (gate, this tree) with the clean copy (gold,
+# ../base), run by make mutants in the mutant's copy. The controller state and
+# the instruction are left unmatched, so that PDR sees the whole state machine.
+
+[gold]
+read_slang -D SYNTHESIS ../base/rtl/lb_tap.sv --top lb_tap
+prep -top lb_tap
+
+[gate]
+read_slang -D SYNTHESIS rtl/lb_tap.sv --top lb_tap
+prep -top lb_tap
+
+[match lb_tap]
+gold-nomatch state_q,state_d,instruction_q,dr_captured,dr_shifted,serial_out
+
+[strategy pdr]
+use sby
+depth 4
+engine abc pdr
