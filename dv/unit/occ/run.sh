@@ -10,7 +10,7 @@ mkdir -p "${build}"
 # Reuse compiled runtime objects between runs
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache
-  export CCACHE_DIR="${build}/ccache"
+  export CCACHE_DIR="${CCACHE_DIR:-${build}/ccache}"
 fi
 
 if ! verilator --binary --timing --assert -Wall -Wno-fatal -O2 -j 2 \

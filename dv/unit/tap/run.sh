@@ -10,7 +10,7 @@ mkdir -p "${build}"
 
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache
-  export CCACHE_DIR="${build}/ccache"
+  export CCACHE_DIR="${CCACHE_DIR:-${build}/ccache}"
 fi
 
 if ! timeout 900 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
