@@ -124,10 +124,69 @@ seeds.
 Mutants
 -------
 
-``dv/mutants.tsv`` lists 30 deliberate test bugs, one line each, drawn once with
-``shuf`` over the unit RTL (15 in control logic and 15 in data), with the test
-that must catch each. ``make mutants`` applies each to a copy of the tree and
-runs its test. A build error or a wall-clock time-out counts as a survivor.
+The mutants are deliberate test bugs. ``dv/mutants.tsv`` lists 30 one-line RTL
+faults, drawn with ``shuf`` over the unit RTL (15 in control logic and 15 in
+data), each with its old text, its new text and the test that must catch it.
+``make mutants`` applies every mutant to its own copy of the tree under
+``build/mutants`` and runs that test there, so the product never carries a
+switch for it. A mutant is killed when its test fails. A build error or a
+wall-clock time-out is no kill.
+
+The tool finds a row by its old text, taking the occurrence nearest to the
+recorded line, so that an edit elsewhere in the file moves the row instead of
+dropping it. A row whose old text is gone fails the run with a message, and
+the next ``make mutants-draw`` removes it. The draw removes only rows that are
+gone or do not build, and then adds rows up to 30. A new row must pass the
+``-Wall`` lint of ``make lint``, because some unit tests build with ``-Wall``.
+m17 was removed this way (it failed the ``-Wall`` build of the seq test) and
+m31 was drawn in its place, a data row like m17.
+
+A mutant that no test can catch is settled in ``dv/mutant_notes.list``. Either
+eqy proves it equivalent to the clean RTL as part of ``make mutants`` (configs
+in ``dv/eqy``), or it is waived with its reason, two at most. ``make mutants``
+prints every waiver and fails on any other survivor. The eqy configs leave the
+state that the mutant touches unmatched, so that PDR proves the reachable states
+and does not cut them. Each config was also run on a mutant that is not
+equivalent, and eqy reported it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - mutant
+     - settled by
+     - reason
+   * - m02, m22
+     - ``acc`` (JTAG accesses around APB transfers)
+     - A JTAG access raised in every cycle offset from an APB transfer must
+       never share the APB access phase, and the field build must never serve it.
+   * - m03
+     - ``tap`` (refused start flag)
+     - STATUS bit 6 must keep its value through other accesses, accepted or
+       refused, and through a read of CTRL with bit 0 set.
+   * - m11
+     - eqy, ``lb_occ.eqy``
+     - The window counter is read only in the window state, which is entered
+       through the end of a load that clears it.
+   * - m23
+     - eqy, ``lb_jtag_bridge.eqy``
+     - The read data is seen only while the payload is valid, and the update
+       that sets the valid flag also clears the read data.
+   * - m30
+     - eqy, ``lb_tap.eqy``
+     - Test-Logic-Reset reloads IDCODE at every ``tck`` edge, and ``trst_n``
+       leaves the TAP there, so the reset value of the instruction is never used.
+   * - m05
+     - waived
+     - ``next_final_q`` is read only at ``prep``. ``lb_occ`` gives no ``prep``
+       from reset until ``run_start``, which clears the flag. This holds in
+       ``lb_core`` but not at the ``lb_seq`` ports, and no proof of the pair
+       was made.
+   * - m19
+     - waived
+     - ``lb_acc`` raises ``apb_start`` only with ``apb_start_ok``, which
+       ``lb_seq`` asserts (``a_apb_start_allowed``), so the dropped term never
+       matters in ``lb_core``. No proof of the pair was made.
 
 Measured figures
 ----------------

@@ -1,17 +1,21 @@
 # Equivalence of a mutated lb_tap (gate, this tree) with the clean copy (gold,
-# ../base), run by make mutants in the mutant's copy. The controller state and
-# the instruction are left unmatched, so that PDR sees the whole state machine.
+# ../base), run by make mutants in the mutant's copy. The controller state, the
+# instruction and the data register are left unmatched, so that PDR sees the
+# whole state machine.
+# Both sides go through clk2fflogic, because tdo is on the falling edge of tck.
 
 [gold]
 read_slang -D SYNTHESIS ../base/rtl/lb_tap.sv --top lb_tap
 prep -top lb_tap
+clk2fflogic
 
 [gate]
 read_slang -D SYNTHESIS rtl/lb_tap.sv --top lb_tap
 prep -top lb_tap
+clk2fflogic
 
 [match lb_tap]
-gold-nomatch state_q,state_d,instruction_q,dr_captured,dr_shifted,serial_out
+gold-nomatch state_q,state_d,instruction_q,dr_captured,dr_shifted,serial_out,dr_q
 
 [strategy pdr]
 use sby
