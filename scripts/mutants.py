@@ -373,15 +373,24 @@ def builds(root, path, number, new_text, strict=False):
     return process.returncode == 0, process.stdout + process.stderr
 
 
-def locate(root, row):
-    """Line of the row's old text nearest to its recorded line, so that an edit elsewhere
-    in the file moves the row instead of dropping it."""
+def locate(root, row, rows=()):
+    """Line of the row's old text nearest to where the row is expected, so that an edit
+    elsewhere in the file moves the row instead of dropping it. A text that occurs more
+    than once is expected to have moved like the nearest row of its file with a unique text."""
     path = root / row.file
     if not path.is_file():
         return None
-    lines = path.read_text(encoding="utf-8").splitlines()
-    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row.old]
-    return min(matches, key=lambda number: abs(number - row.line), default=None)
+    lines = [text.strip() for text in path.read_text(encoding="utf-8").splitlines()]
+
+    def found(old):
+        return [index + 1 for index, text in enumerate(lines) if text == old]
+
+    shift = 0
+    if len(found(row.old)) > 1:
+        anchors = [(abs(other.line - row.line), found(other.old)[0] - other.line)
+                   for other in rows if other.file == row.file and len(found(other.old)) == 1]
+        shift = min(anchors, default=(0, 0))[1]
+    return min(found(row.old), key=lambda number: abs(number - row.line - shift), default=None)
 
 
 def apply(root, row, number):
@@ -396,7 +405,7 @@ def draw(root, count):
     rows = read_table(root) or []
     kept = []
     for row in rows:
-        number = locate(root, row)
+        number = locate(root, row, rows)
         if number is None:
             print(f"drop {row.id}: its old text is gone from {row.file}")
             continue
@@ -522,7 +531,7 @@ def run(root, jobs, ids, keep):
             return row, "error", f"no test {row.test} in dv/tests.list"
         if fate is None and baseline.get(row.test) != "PASS":
             return row, "error", f"test {row.test} fails without the mutant"
-        number = locate(root, row)
+        number = locate(root, row, rows)
         if number is None:
             return row, "gone", f"OLD TEXT GONE from {row.file}, the next draw drops this row"
         if number != row.line:
