@@ -134,7 +134,9 @@ wall-clock time-out is no kill.
 
 The tool finds a row by its old text, taking the occurrence nearest to the
 recorded line, so that an edit elsewhere in the file moves the row instead of
-dropping it. A row whose old text is gone fails the run with a message, and
+dropping it. Where the old text occurs more than once in the file (``mapped =
+1'b1;`` in ``lb_acc``), the row is expected to have moved as far as the nearest
+row of that file whose old text is unique. A row whose old text is gone fails the run with a message, and
 the next ``make mutants-draw`` removes it. The draw removes only rows that are
 gone or do not build, and then adds rows up to 30. A new row must pass the
 ``-Wall`` lint of ``make lint``, because some unit tests build with ``-Wall``.
