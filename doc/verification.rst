@@ -195,9 +195,9 @@ other jobs (load average about 30), settled m01 to m29 in 54 minutes: 24
 killed, m11 and m23 proved equivalent, m05 and m19 waived, and no other
 survivor. The run was then stopped by a signal from outside before m30 and
 m31, so the wall time of a full run was not measured. m30 was proved with the
-same ``lb_tap.eqy`` in a separate eqy run of 14 minutes on that machine, and
-m31 was run on its own against ``acc``. The three eqy proofs take about a
-third of the run.
+same ``lb_tap.eqy`` in a separate eqy run of 14 minutes on that machine. m31
+has not yet been run against ``acc``. The three eqy proofs take about a third
+of the run.
 
 Measured figures
 ----------------
