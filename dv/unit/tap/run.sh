@@ -10,10 +10,10 @@ mkdir -p "${build}"
 
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache
-  export CCACHE_DIR="${build}/ccache"
+  export CCACHE_DIR="${CCACHE_DIR:-${build}/ccache}"
 fi
 
-if ! timeout 300 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+if ! timeout 900 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
   -CFLAGS -O1 --timescale 1ns/1ps --top-module lb_tap_tb --Mdir "${build}/obj" -o lb_tap_tb \
   --coverage-line --coverage-expr --coverage-user "${root}/dv/coverage.vlt" \
   "${root}/rtl/lb_pkg.sv" \
