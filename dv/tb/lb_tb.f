@@ -7,6 +7,7 @@ dv/tb/lb_tb_apb_bfm.sv
 dv/tb/lb_tb_pmu.sv
 dv/tb/lb_tb_checks.sv
 dv/tb/lb_tb_timing_checks.sv
+dv/tb/lb_tb_cover.sv
 dv/tb/lb_tb_top.sv
 +incdir+dv/netlist
 +incdir+dv/toggle
