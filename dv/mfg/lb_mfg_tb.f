@@ -5,6 +5,8 @@ dv/tb/lb_tb_clock.sv
 dv/tb/lb_tb_apb_bfm.sv
 dv/tb/lb_tb_pmu.sv
 dv/tb/lb_tb_checks.sv
+dv/tb/lb_tb_cover.sv
+dv/mfg/lb_mfg_cover.sv
 dv/mfg/lb_mfg_cfg_pkg.sv
 dv/mfg/lb_mfg_model_pkg.sv
 dv/mfg/lb_mfg_jtag_bfm.sv

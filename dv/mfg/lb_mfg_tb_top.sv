@@ -246,6 +246,7 @@ module lb_mfg_tb_top;
     `include "jtag_start.svh"
     `include "comp_tests.svh"
     `include "mode_switch.svh"
+    `include "jtag_ends.svh"
   endclass
 
   lb_mfg_tests tests;
@@ -287,6 +288,7 @@ module lb_mfg_tb_top;
       "comp_default": tests.comp_default();
       "comp_mixed": tests.comp_mixed();
       "mode_switch": tests.mode_switch();
+      "jtag_ends": tests.jtag_ends();
       default: sb.error(edge_count, $sformatf("unknown test %s", name));
     endcase
     finish_test();
