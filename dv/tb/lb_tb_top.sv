@@ -182,6 +182,7 @@ module lb_tb_top;
   `include "start_collisions.svh"
   `include "reset_cases.svh"
   `include "netlist_run.svh"
+  `include "periodic_ends.svh"
 
   initial begin
     string name;
@@ -210,6 +211,7 @@ module lb_tb_top;
       "start_collisions", "start_collisions_post": start_collisions();
       "reset_cases", "reset_cases_post": reset_cases();
       "netlist_run": netlist_run();
+      "periodic_ends": periodic_ends();
       default: begin
         sb.error(edge_count, $sformatf("unknown test %s", name));
       end
