@@ -78,6 +78,13 @@ synth:
 	$(SYNTH_FLOW) synth
 	$(SYNTH_FLOW) run RUN_SCRIPT=$(abspath syn/report.tcl) RUN_LOG_NAME_STEM=report
 
+# Gate-level tests of the synthesized lb_field, outside make test (after make synth)
+GLS_NETLIST ?= $(BUILD)/synth/lb_field/results/asap7/lb_field/base/1_2_yosys.v
+
+.PHONY: gls
+gls:
+	FLOW_HOME=$(FLOW_HOME) bash dv/gls/run.sh $(GLS_NETLIST)
+
 test: venv
 	$(HOST_PY) scripts/run_tests.py $(TESTS)
 
