@@ -99,6 +99,9 @@ seeds.
    * - ``apb_run``, ``periodic_run``, ``failing_run``, ``abort_run``, ``config_check``, ``reset_run``
      - APB-programmed runs back to back, periodic starts and missed ticks, a
        corrupted golden, aborts, every configuration error, resets in mid-run
+   * - ``periodic_ends``
+     - periodic starts that end in a grant timeout, a refused program and a
+       failing run
    * - ``timing_range``, ``timing_range_short``, ``random_range``, ``random_range_short``
      - D of 2, 3, 4, 5, 8 and 16, L of 1, 2, 255 and 256 (the short builds
        declare short chains), dead cycles at 1 and 15, every pulse combination,
@@ -120,6 +123,319 @@ seeds.
        fault injection
    * - ``tap_states``, ``regacc``, ``jtag_start``, ``comp_default``, ``comp_mixed``, ``mode_switch``
      - the manufacturing build over JTAG and the tester channels
+   * - ``jtag_ends``
+     - JTAG starts that fail, pass, are aborted, time out and are refused
+
+Cover points
+------------
+
+The cover points of the test plan are ``cover property`` statements in bound
+modules. Those of ``dv/tb/lb_tb_cover.sv`` are bound into ``lb_seq`` and
+``lb_occ`` of either build and read only their ports: the STATUS word, the
+pattern descriptor at ``prep``, the run program, and the ``lb_occ`` strobes
+with ``kill``. The one of ``dv/mfg/lb_mfg_cover.sv`` is bound into ``lb_tap``.
+It follows the TAP state machine and the instruction from ``tck``, ``tms``,
+``tdi`` and ``trst_n`` on its own, and reads the REGACC value that Capture-DR
+loads. Every name starts with ``cp_``, so the coverage report can find them in
+the Verilator coverage data (``--coverage-user``).
+
+A run end is the cycle in which STATUS.DONE rises. Its outcome is taken in the
+order configuration error, grant timeout, abort, fail, pass, so an aborted run
+that had recorded a mismatch counts as an abort. For an abort, ``lb_occ``'s
+strobes of the cycle before ``kill`` rises tell what the outputs would have
+done in the first killed cycle, and that names the phase: entry (before the
+first shift edge of the run), shift, the scan-enable dead cycles before the first
+pulse (lead), after the last pulse (trail) and before the first shift edge of
+the next load (settle), the n-th core or half pulse, the stagger between the
+last core and the first half pulse, the final unload and the exit (after
+``unload_done``). This relies on ``kill`` rising in the first cycle in which the
+outputs are safe, as the kill path of the design document describes.
+
+A configuration error is covered once per start source and once per code from
+any source. The POST program is a constant of the build, so POST reaches only
+the code of a build whose POST is refused (SHIFT_DIV in the field testbench),
+and MODE is reached only in the manufacturing build.
+
+The last column names a test of ``dv/tests.list`` that hit the point in a
+build with ``--coverage-user``, read with ``verilator_coverage``. A test marked
+"expected, not measured" was not run with coverage, and the event is expected
+there from the test's own checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - cover point
+     - event
+     - hit by
+   * - ``cp_post_pass``
+     - a POST run passes
+     - ``post_retry`` (expected, not measured)
+   * - ``cp_post_fail``
+     - a POST run fails
+     - ``jtag_start`` (expected, not measured)
+   * - ``cp_post_abort``
+     - a POST run is aborted
+     - ``post_retry`` (expected, not measured)
+   * - ``cp_post_timeout``
+     - a POST run ends in a grant timeout
+     - ``post_retry`` (expected, not measured)
+   * - ``cp_post_error``
+     - a POST run is refused by the configuration check
+     - ``lock_cases_refused`` (expected, not measured)
+   * - ``cp_jtag_pass``
+     - a JTAG run passes
+     - ``jtag_ends``
+   * - ``cp_jtag_fail``
+     - a JTAG run fails
+     - ``jtag_ends``
+   * - ``cp_jtag_abort``
+     - a JTAG run is aborted
+     - ``jtag_ends``
+   * - ``cp_jtag_timeout``
+     - a JTAG run ends in a grant timeout
+     - ``jtag_ends``
+   * - ``cp_jtag_error``
+     - a JTAG run is refused by the configuration check
+     - ``jtag_ends``
+   * - ``cp_apb_pass``
+     - a APB run passes
+     - ``apb_run``
+   * - ``cp_apb_fail``
+     - a APB run fails
+     - ``apb_run``
+   * - ``cp_apb_abort``
+     - a APB run is aborted
+     - ``abort_run``
+   * - ``cp_apb_timeout``
+     - a APB run ends in a grant timeout
+     - ``pmu_cases``
+   * - ``cp_apb_error``
+     - a APB run is refused by the configuration check
+     - ``config_check``
+   * - ``cp_timer_pass``
+     - a periodic run passes
+     - ``start_collisions``
+   * - ``cp_timer_fail``
+     - a periodic run fails
+     - ``periodic_run``, ``periodic_ends``
+   * - ``cp_timer_abort``
+     - a periodic run is aborted
+     - ``post_retry`` (expected, not measured)
+   * - ``cp_timer_timeout``
+     - a periodic run ends in a grant timeout
+     - ``periodic_ends``
+   * - ``cp_timer_error``
+     - a periodic run is refused by the configuration check
+     - ``periodic_ends``
+   * - ``cp_err_shift_div``
+     - a start refused with ERR 1 (SHIFT_DIV)
+     - ``config_check``
+   * - ``cp_err_shift_len``
+     - a start refused with ERR 2 (SHIFT_LEN)
+     - ``config_check``
+   * - ``cp_err_short_shift``
+     - a start refused with ERR 3 (SHORT_SHIFT)
+     - ``config_check``
+   * - ``cp_err_count``
+     - a start refused with ERR 4 (COUNT)
+     - ``config_check``
+   * - ``cp_err_schedule``
+     - a start refused with ERR 5 (SCHEDULE)
+     - ``config_check``
+   * - ``cp_err_field``
+     - a start refused with ERR 6 (FIELD)
+     - ``config_check``
+   * - ``cp_err_window``
+     - a start refused with ERR 7 (WINDOW)
+     - ``config_check``
+   * - ``cp_err_odd_window``
+     - a start refused with ERR 8 (ODD_WINDOW)
+     - ``config_check``
+   * - ``cp_err_zero_seed``
+     - a start refused with ERR 9 (ZERO_SEED)
+     - ``config_check``
+   * - ``cp_err_unmasked_x``
+     - a start refused with ERR 10 (UNMASKED_X)
+     - ``config_check``
+   * - ``cp_err_mode``
+     - a start refused with ERR 11 (MODE)
+     - ``comp_mixed``
+   * - ``cp_wset_switch_on_reseed``
+     - a pattern after the first whose reseed comes with a new weight set
+     - ``corners``
+   * - ``cp_hold_density_0``
+     - a weighted run starts with density 0
+     - ``hold_range``
+   * - ``cp_hold_density_15``
+     - a weighted run starts with density 15 and a chain enabled
+     - ``hold_range``
+   * - ``cp_abort_entry``
+     - an abort cuts short the entry
+     - ``abort_run``
+   * - ``cp_abort_shift``
+     - an abort cuts short a shift
+     - ``abort_run``
+   * - ``cp_abort_se_lead``
+     - an abort cuts short the dead cycles before the first pulse
+     - ``abort_sweep``
+   * - ``cp_abort_core_pulse_1``
+     - an abort cuts short core pulse 1
+     - ``abort_sweep``
+   * - ``cp_abort_core_pulse_2``
+     - an abort cuts short core pulse 2
+     - ``abort_sweep``
+   * - ``cp_abort_core_pulse_3``
+     - an abort cuts short core pulse 3
+     - ``abort_sweep``
+   * - ``cp_abort_core_pulse_4``
+     - an abort cuts short core pulse 4
+     - ``abort_sweep``
+   * - ``cp_abort_stagger``
+     - an abort cuts short the stagger
+     - ``abort_sweep``
+   * - ``cp_abort_half_pulse_1``
+     - an abort cuts short half pulse 1
+     - ``abort_sweep``
+   * - ``cp_abort_half_pulse_2``
+     - an abort cuts short half pulse 2
+     - ``abort_sweep``
+   * - ``cp_abort_half_pulse_3``
+     - an abort cuts short half pulse 3
+     - ``abort_sweep``
+   * - ``cp_abort_half_pulse_4``
+     - an abort cuts short half pulse 4
+     - ``abort_sweep``
+   * - ``cp_abort_se_trail``
+     - an abort cuts short the dead cycles after the last pulse
+     - ``abort_sweep``
+   * - ``cp_abort_se_settle``
+     - an abort cuts short the dead cycles before the next shift
+     - ``abort_sweep``
+   * - ``cp_abort_final_unload``
+     - an abort cuts short the final unload
+     - ``abort_sweep``
+   * - ``cp_abort_exit``
+     - an abort cuts short the exit
+     - ``pmu_cases``
+   * - ``cp_tap_test_logic_reset``
+     - the TAP in Test-Logic-Reset
+     - ``tap_states``
+   * - ``cp_tap_run_test_idle``
+     - the TAP in Run-Test/Idle
+     - ``tap_states``
+   * - ``cp_tap_select_dr_scan``
+     - the TAP in Select-DR-Scan
+     - ``tap_states``
+   * - ``cp_tap_capture_dr``
+     - the TAP in Capture-DR
+     - ``tap_states``
+   * - ``cp_tap_shift_dr``
+     - the TAP in Shift-DR
+     - ``tap_states``
+   * - ``cp_tap_exit1_dr``
+     - the TAP in Exit1-DR
+     - ``tap_states``
+   * - ``cp_tap_pause_dr``
+     - the TAP in Pause-DR
+     - ``tap_states``
+   * - ``cp_tap_exit2_dr``
+     - the TAP in Exit2-DR
+     - ``tap_states``
+   * - ``cp_tap_update_dr``
+     - the TAP in Update-DR
+     - ``tap_states``
+   * - ``cp_tap_select_ir_scan``
+     - the TAP in Select-IR-Scan
+     - ``tap_states``
+   * - ``cp_tap_capture_ir``
+     - the TAP in Capture-IR
+     - ``tap_states``
+   * - ``cp_tap_shift_ir``
+     - the TAP in Shift-IR
+     - ``tap_states``
+   * - ``cp_tap_exit1_ir``
+     - the TAP in Exit1-IR
+     - ``tap_states``
+   * - ``cp_tap_pause_ir``
+     - the TAP in Pause-IR
+     - ``tap_states``
+   * - ``cp_tap_exit2_ir``
+     - the TAP in Exit2-IR
+     - ``tap_states``
+   * - ``cp_tap_update_ir``
+     - the TAP in Update-IR
+     - ``tap_states``
+   * - ``cp_regacc_done``
+     - a REGACC scan captures RESULT 0 (done)
+     - ``tap_states``
+   * - ``cp_regacc_busy``
+     - a REGACC scan captures RESULT 1 (busy)
+     - ``regacc``
+   * - ``cp_regacc_refused``
+     - a REGACC scan captures RESULT 2 (refused)
+     - ``regacc``
+   * - ``cp_regacc_abandoned``
+     - a REGACC scan captures RESULT 3 (abandoned)
+     - ``regacc``
+
+Gate-level tests
+----------------
+
+``make gls`` runs two tests on the ``lb_field`` netlist that ``make synth`` writes
+(the OpenROAD flow's Yosys output, ``1_2_yosys.v``), with the ASAP7 cell models
+of the flow's platform, and fails when the netlist or the models are missing. It
+runs outside ``make test`` and CI, after ``make synth``. The netlist carries
+the configuration it was synthesized with, ``LB_CFG_DEFAULT``, so its POST
+program is the default one (8 intervals of 512 patterns, golden signatures of
+zero) and POST starts at every reset release.
+
+- ``gls_post`` (Verilator) places the netlist next to the CUT model, the PMU
+  model and the APB model, with the field testbench's scoreboard and concurrent
+  checks and the reference model for ``LB_CFG_DEFAULT``. Every flop starts at a
+  random value. The POST runs cycle for cycle against the model (every CUT
+  control output in every cycle, ``si`` at every shift, isolation, the fail
+  lock), and each interval signature is compared bit for bit with the model
+  when ``lb_cmp`` raises ``sig_valid``, read from the netlist's flops by their
+  synthesized names. Because every POST golden is zero, each compared interval
+  must also set its FAIL_MAP bit. After the signature of the last interval
+  asked for (``+intervals=N``, 2 by default) the PMU aborts the POST, and the
+  test checks the abort sequence and STATUS (ABORTED, FAIL, the fail map, POST
+  pending again). With ``+intervals=8`` the POST runs to DONE.
+- ``gls_xreset`` (Icarus, 4-state) starts the netlist from X with the reset pin
+  at X, asserts reset, releases it and lets the POST request be granted. From
+  the reset on it checks in every cycle that ``pmu_req``, ``iso_active``,
+  ``fail_lock``, ``irq``, every field of ``cut_req``, ``apb_rsp`` and ``stim_out``
+  are known (3,000 cycles, the first shifts of the POST included), reads ID
+  over APB, and requires the outputs to have shown X before the reset.
+
+Verilator evaluates the library's UDP flop models in zero delay such that a flop
+can take the new value of the flop before it: a two-flop chain of
+``DFFASRHQNx1_ASAP7_75t_R`` shifts in one edge. ``gls_post`` therefore takes the
+two sequential cells of the netlist (``DFFASRHQNx1`` and ``DLLx1``) from
+behavioural models in ``dv/gls/lb_gls_cells.sv`` and every other cell from the
+platform. Icarus runs every cell from the platform's models.
+
+The results below are from the netlist of the current RTL that the OpenROAD
+flow's synthesis step wrote (3,044 flops), run with ``make gls``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - test
+     - result
+     - time
+   * - ``gls_post``
+     - PASS: two intervals of 512 patterns, 1,076,251 cycles, both signatures
+       equal to the model's bit for bit, no scoreboard error or assertion
+       failure, the kill on the outputs 2 cycles after the abort edge, STATUS
+       0x0003015B after the abort
+     - 14 min build, 157 s run
+   * - ``gls_xreset``
+     - PASS: outputs X before the reset, none unknown in 3,000 cycles from the
+       reset on (2,970 of them in test mode)
+     - about 8 min in Icarus
 
 Mutants
 -------
@@ -207,3 +523,11 @@ Known issues
    * - RAM X in the fault grader
      - The grader is two-valued and holds the RAM outputs at zero, which is
        optimistic for faults that reach the masked chains' logic.
+   * - ``gls_post`` does not use the library's flop and latch models
+     - Verilator 5.052 runs the ASAP7 UDP flop models so that a two-flop chain
+       shifts in one edge, so ``DFFASRHQNx1`` and ``DLLx1`` are behavioural
+       models in ``gls_post``. Only ``gls_xreset`` (Icarus) runs them.
+   * - ``gls_post`` stops the POST after 2 of 8 intervals
+     - The netlist's POST program is fixed at synthesis and cannot be
+       shortened. ``+intervals=8`` runs it to DONE (about 4.3 million cycles)
+       and was not run.

@@ -82,6 +82,7 @@ missing file, a crash or a time-out is a failure.
 | `make golden` | regenerates the POST golden signatures from the reference model |
 | `make netlist`, `make netlist-check`, `make xreach` | the CUT gate netlist in kyupy: signatures and X reach |
 | `make synth` | ASAP7 synthesis of `lb_field` in the OpenROAD flow and its slow-corner timing at 600 MHz |
+| `make gls` | gate-level tests of the synthesized `lb_field` (after `make synth`): a POST against the reference model in Verilator, and a reset from X in Icarus |
 | `make toggles` | mean CUT toggles per shift cycle with holding off and on |
 | `make coverage` | stuck-at and transition fault grading of the CUT netlist on a fixed fault sample |
 | `make format-check` | fails if an `rtl/*.sv` file differs from `verible-verilog-format` output |
@@ -112,6 +113,8 @@ and each mutant. It exits non-zero if any of them failed.
 | transition coverage, 4,096 weighted patterns | 52.40% (same sample, 50.2 to 54.6) | 85%, missed | `make coverage` |
 | weighted over uniform stuck-at | +3.75 points | at least 5, missed | `make coverage` |
 | stuck-at cost of holding at d = 12 (1,024 patterns) | −1.0 points | at most 2 | `make coverage` |
+| synthesized `lb_field`, POST of 2 intervals on the CUT model against the reference model | both signatures bit for bit, every CUT control in every cycle | bit for bit | `make gls` |
+| synthesized `lb_field` started from X (Icarus) | every control output known from the reset on | known | `make gls` |
 | `lb_field` synthesis on ASAP7, slow corner, 600 MHz | 19,560 cells, 2,703 µm², worst setup slack +112 ps | no negative slack | `make synth` |
 
 ## Known issues
