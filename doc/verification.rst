@@ -182,7 +182,7 @@ there from the test's own checks.
      - ``post_retry`` (expected, not measured)
    * - ``cp_post_error``
      - a POST run is refused by the configuration check
-     - ``lock_cases_refused`` (expected, not measured)
+     - ``lock_cases_refused``
    * - ``cp_jtag_pass``
      - a JTAG run passes
      - ``jtag_ends``
@@ -432,6 +432,11 @@ flow's synthesis step wrote (3,044 flops), run with ``make gls``.
        failure, the kill on the outputs 2 cycles after the abort edge, STATUS
        0x0003015B after the abort
      - 14 min build, 157 s run
+   * - ``gls_post`` with ``+intervals=8``
+     - PASS: the whole POST, 4,293,755 cycles from the first edge, all 8
+       signatures equal to the model's, DONE with STATUS 0x00FF004A (FAIL, the
+       lock and every FAIL_MAP bit, because the goldens are zero)
+     - about 10 min run
    * - ``gls_xreset``
      - PASS: outputs X before the reset, none unknown in 3,000 cycles from the
        reset on (2,970 of them in test mode)
@@ -527,7 +532,3 @@ Known issues
      - Verilator 5.052 runs the ASAP7 UDP flop models so that a two-flop chain
        shifts in one edge, so ``DFFASRHQNx1`` and ``DLLx1`` are behavioural
        models in ``gls_post``. Only ``gls_xreset`` (Icarus) runs them.
-   * - ``gls_post`` stops the POST after 2 of 8 intervals
-     - The netlist's POST program is fixed at synthesis and cannot be
-       shortened. ``+intervals=8`` runs it to DONE (about 4.3 million cycles)
-       and was not run.
