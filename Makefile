@@ -80,10 +80,11 @@ synth:
 
 # Gate-level tests of the synthesized lb_field, outside make test (after make synth)
 GLS_NETLIST ?= $(BUILD)/synth/lb_field/results/asap7/lb_field/base/1_2_yosys.v
+GLS_ARGS    ?=
 
 .PHONY: gls
 gls:
-	FLOW_HOME=$(FLOW_HOME) bash dv/gls/run.sh $(GLS_NETLIST)
+	FLOW_HOME=$(FLOW_HOME) bash dv/gls/run.sh $(GLS_NETLIST) $(GLS_ARGS)
 
 test: venv
 	$(HOST_PY) scripts/run_tests.py $(TESTS)

@@ -401,7 +401,7 @@ zero) and POST starts at every reset release.
   must also set its FAIL_MAP bit. After the signature of the last interval
   asked for (``+intervals=N``, 2 by default) the PMU aborts the POST, and the
   test checks the abort sequence and STATUS (ABORTED, FAIL, the fail map, POST
-  pending again). With ``+intervals=8`` the POST runs to DONE.
+  pending again). With ``make gls GLS_ARGS=+intervals=8`` the POST runs to DONE.
 - ``gls_xreset`` (Icarus, 4-state) starts the netlist from X with the reset pin
   at X, asserts reset, releases it and lets the POST request be granted. From
   the reset on it checks in every cycle that ``pmu_req``, ``iso_active``,
@@ -432,7 +432,7 @@ flow's synthesis step wrote (3,044 flops), run with ``make gls``.
        failure, the kill on the outputs 2 cycles after the abort edge, STATUS
        0x0003015B after the abort
      - 14 min build, 157 s run
-   * - ``gls_post`` with ``+intervals=8``
+   * - ``gls_post`` with ``GLS_ARGS=+intervals=8``
      - PASS: the whole POST, 4,293,755 cycles from the first edge, all 8
        signatures equal to the model's, DONE with STATUS 0x00FF004A (FAIL, the
        lock and every FAIL_MAP bit, because the goldens are zero)

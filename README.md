@@ -113,7 +113,7 @@ and each mutant. It exits non-zero if any of them failed.
 | transition coverage, 4,096 weighted patterns | 52.40% (same sample, 50.2 to 54.6) | 85%, missed | `make coverage` |
 | weighted over uniform stuck-at | +3.75 points | at least 5, missed | `make coverage` |
 | stuck-at cost of holding at d = 12 (1,024 patterns) | −1.0 points | at most 2 | `make coverage` |
-| synthesized `lb_field`, POST on the CUT model against the reference model | 2 intervals (default) and all 8 (`+intervals=8`): every signature bit for bit, every CUT control in every cycle | bit for bit | `make gls` |
+| synthesized `lb_field`, POST on the CUT model against the reference model | 2 intervals (default) and all 8 (`GLS_ARGS=+intervals=8`): every signature bit for bit, every CUT control in every cycle | bit for bit | `make gls` |
 | synthesized `lb_field` started from X (Icarus) | every control output known from the reset on | known | `make gls` |
 | `lb_field` synthesis on ASAP7, slow corner, 600 MHz | 19,560 cells, 2,703 µm², worst setup slack +112 ps | no negative slack | `make synth` |
 
