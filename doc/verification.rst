@@ -173,13 +173,13 @@ there from the test's own checks.
      - ``post_retry`` (expected, not measured)
    * - ``cp_post_fail``
      - a POST run fails
-     - ``jtag_start`` (expected, not measured)
+     - ``jtag_start``
    * - ``cp_post_abort``
      - a POST run is aborted
      - ``post_retry`` (expected, not measured)
    * - ``cp_post_timeout``
      - a POST run ends in a grant timeout
-     - ``post_retry`` (expected, not measured)
+     - ``jtag_start``
    * - ``cp_post_error``
      - a POST run is refused by the configuration check
      - ``lock_cases_refused``
