@@ -95,6 +95,14 @@ $(addprefix pnr-,$(BUILDS)): pnr-%:
 	$(call flow_make,$*,$(PNR_DIR)/$*) NUM_CORES=$(NUM_CORES) run \
 	  RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=pnr_report
 
+# Gate-level tests of the synthesized lb_field, outside make test (after make synth)
+GLS_NETLIST ?= $(BUILD)/synth/lb_field/results/asap7/lb_field/base/1_2_yosys.v
+GLS_ARGS    ?=
+
+.PHONY: gls
+gls:
+	FLOW_HOME=$(FLOW_HOME) bash dv/gls/run.sh $(GLS_NETLIST) $(GLS_ARGS)
+
 test: venv
 	$(HOST_PY) scripts/run_tests.py $(TESTS)
 

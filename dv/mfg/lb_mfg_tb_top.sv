@@ -247,6 +247,7 @@ module lb_mfg_tb_top;
     `include "comp_tests.svh"
     `include "mode_switch.svh"
     `include "status_poll.svh"
+    `include "jtag_ends.svh"
   endclass
 
   lb_mfg_tests tests;
@@ -289,6 +290,7 @@ module lb_mfg_tb_top;
       "comp_mixed": tests.comp_mixed();
       "mode_switch": tests.mode_switch();
       "status_poll": tests.status_poll();
+      "jtag_ends": tests.jtag_ends();
       default: sb.error(edge_count, $sformatf("unknown test %s", name));
     endcase
     finish_test();

@@ -85,6 +85,7 @@ missing file, a crash or a time-out is a failure.
 | `make synth` | ASAP7 synthesis of each build in the OpenROAD flow (`build/synth/<build>`) and its timing before placement at 600 MHz |
 | `make pnr` | layout of each build whole in the OpenROAD flow (`build/pnr/<build>`), checked by `syn/pnr_report.tcl`; `NUM_CORES` defaults to `nproc` |
 | `make weights` | regenerates the POST weight sets and schedule (`dv/tests/cases/post_weights.svh`) from the CUT netlist with `dv/program/select_weights.py` |
+| `make gls` | gate-level tests of the synthesized `lb_field` (after `make synth`): a POST against the reference model in Verilator, and a reset from X in Icarus |
 | `make toggles` | mean CUT toggles per shift cycle with holding off and on |
 | `make faults` | stuck-at and transition fault grading of the CUT netlist on a fixed 2,000-fault sample, weighted against uniform patterns and hold off against hold on, at 4,096 patterns |
 | `make faults-full` | the full collapsed stuck-at and transition lists, spread over `JOBS` processes (default `nproc`), outside CI |
@@ -126,6 +127,8 @@ exits non-zero if any check failed.
 | weighted over uniform stuck-at, same sample | +3.50 points (+2.2 to +4.8) | at least 5, missed | `make faults` |
 | stuck-at cost of holding at d = 12, 4,096 patterns, same sample | −1.00 points (−1.97 to −0.03), so holding gains coverage | at most 2 | `make faults` |
 | full collapsed lists (365,966 stuck-at, 501,652 transition faults) | not graded, stopped unfinished on a loaded machine | | `make faults-full` |
+| synthesized `lb_field`, POST on the CUT model against the reference model | 2 intervals (default) and all 8 (`GLS_ARGS=+intervals=8`): every signature bit for bit, every CUT control in every cycle | bit for bit | `make gls` |
+| synthesized `lb_field` started from X (Icarus) | every control output known from the reset on | known | `make gls` |
 | `lb_field` synthesis on ASAP7, slow corner, 600 MHz | 19,560 cells, 2,703 µm², worst setup slack +112 ps | no negative slack | `make synth` |
 | `lb_mfg` layout on ASAP7, `clk` 600 MHz, `tck` 25 MHz, both corners | after clock tree synthesis: 29,513 instances, 3,699 µm², worst setup −3.6 ps, worst hold +0.6 ps; routing not finished (3 cores, 58 min to that stage) | every net routed, no DRC violation, no negative slack | `make pnr` |
 | `lb_field` layout, same clocks | first layout, before the current `lb_acc` and SDC: after global routing 24,412 instances, 3,032 µm², worst setup −9.1 ps, worst hold +23.0 ps (3 cores, 98 min) | as above | `make pnr` |
