@@ -1,10 +1,11 @@
 // Register file with an APB4 slave and, in the manufacturing build, a second
 // port for JTAG. Every APB access completes in its access phase, so read data
 // and error are combinational from the registers and an address that was
-// registered in the cycle before the access. A JTAG access is served in a cycle with no APB access phase, chosen one cycle
-// ahead from the APB setup phase, and then goes through the same decode and
-// rules. While a run is busy only CTRL can be written, and a START write is
-// taken only when lb_seq says it can win.
+// registered in the cycle before the access. A JTAG access is served in a
+// cycle with no APB access phase, chosen one cycle ahead from the APB setup
+// phase, and then goes through the same decode and rules. While a run is busy
+// only CTRL can be written, and a START write is taken only when lb_seq says
+// it can win.
 module lb_acc
   import lb_pkg::*;
 #(
