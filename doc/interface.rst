@@ -562,9 +562,9 @@ Isolation
 Isolation is on from the cycle after the grant is taken until the release
 described under Exit. While it is on, ``stim_out`` equals ``CFG.stim_safe``.
 Isolation is also on while ``rst_n`` is low, while POST is pending and while the
-fail lock is set. The one exception is a passing run that clears an older lock:
-its isolation is released in cycle X0 + RERESET + ISO_HOLD, one cycle before
-DONE clears the lock.
+fail lock is set. The exception is the exit of a passing run, which releases
+isolation in cycle X0 + RERESET + ISO_HOLD, one cycle before DONE clears an
+older lock or, for a passing POST, clears POST_PENDING.
 
 Abort and kill path
 ~~~~~~~~~~~~~~~~~~~
