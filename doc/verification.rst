@@ -238,8 +238,11 @@ the model off and fails with it on (31 captures in 64 runs showed a mix of two
 cycles, such as DONE with LOCK but without FAIL). And the unit test ``tap``
 failed at the REGACC turnaround of two Run-Test/Idle cycles, because one
 missed setup on the acknowledge delays the result by one ``tck`` cycle, so the
-specification now asks for three. The field tests with the model on stop
-early on an assertion of ``lb_pwr`` (see the known issues).
+specification now asks for three. The field tests with the model on first
+stopped on an assertion of ``lb_pwr`` that expected the outputs safe two edges
+after the abort was sampled, one edge stricter than ABORT_BOUND. It now checks
+that edge only while the model is off, and a second assertion checks the
+bound itself with the model on.
 
 Formal proofs
 -------------
@@ -1337,15 +1340,6 @@ Known issues
        ``tck`` can let ``tck`` take them as they change, so the capture can mix
        the access's own result with RESULT 3. The STATUS handshake guards the
        same case with a second sample, and the REGACC path does not yet.
-   * - ``pmu_cases_meta``, ``abort_sweep_meta``, ``abort_run_meta``, ``lock_cases_meta``, ``reset_cases_meta``, ``reset_cases_post_meta``
-     - Each stops within its first abort on ``a_abort_bound`` in ``lb_pwr``,
-       which expects the outputs safe two edges after the abort is first
-       sampled, as with an ideal synchronizer. The specification's
-       ABORT_BOUND of 4 cycles counts one cycle of missed setup, and the model
-       uses exactly that cycle, so the assertion is one cycle stricter than
-       the specification. The assertion must allow that cycle (or be left out
-       while the model is on) before the rest of these tests can show
-       anything. The same tests pass with the model off.
    * - ``gls_post`` does not use the library's flop and latch models
      - Verilator 5.052 runs the ASAP7 UDP flop models so that a two-flop chain
        shifts in one edge, so ``DFFASRHQNx1`` and ``DLLx1`` are behavioural
