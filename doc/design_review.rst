@@ -5,7 +5,8 @@ The architecture was reviewed before any RTL was written, by reviewers who had
 only the requirements and the plan. Each finding below is a case they worked
 through and showed to fail. The plan was then fixed, and the table gives the
 fix and the test or run that covers it now. A second review of the plan added
-the rows marked R, and a review of the manufacturing RTL the rows marked V.
+the rows marked R, and a review of the manufacturing RTL and the constraints
+the rows marked V.
 
 .. list-table::
    :header-rows: 1
@@ -191,3 +192,12 @@ the rows marked R, and a review of the manufacturing RTL the rows marked V.
        (``+lb_sync_random``), and the PMU, reset and JTAG tests also run with
        it on.
      - the ``_meta`` tests of ``dv/tests.list``
+   * - V3
+     - The SDC names the CUT clock-enable ports by packed bit number
+       (``cut_req[35]``, ``cut_req[34]``). A new field of ``cut_req_t`` moves
+       them, and the 40% output budget silently lands on two other bits.
+     - medium
+     - Each build's SDC counts the fields of ``cut_req_t`` in ``lb_pkg`` to
+       find the two enable bits, and stops the flow when the struct cannot be
+       parsed or a field is missing or wider than one bit.
+     - ``make synth`` and ``make pnr`` (both builds read their SDC this way)
