@@ -151,9 +151,10 @@ if {
 set setup_paths [lrange [read_paths $setup_file] 0 [expr { $path_count - 1 }]]
 set hold_paths [read_paths $hold_file]
 set gating_paths [read_paths $gating_file]
-set internal_paths [read_paths $internal_file]
+# One path per clock group, tck adds its own in the manufacturing build
+set internal_paths [lsort -real -index 2 [read_paths $internal_file]]
 if { [llength $setup_paths] < $path_count || [llength $hold_paths] == 0
-  || [llength $gating_paths] != 2 || [llength $internal_paths] != 1 } {
+  || [llength $gating_paths] != 2 || [llength $internal_paths] == 0 } {
   error "too few paths in the path reports"
 }
 
