@@ -432,7 +432,11 @@ with ``kill``. The one of ``dv/mfg/lb_mfg_cover.sv`` is bound into ``lb_tap``.
 It follows the TAP state machine and the instruction from ``tck``, ``tms``,
 ``tdi`` and ``trst_n`` on its own, and reads the REGACC value that Capture-DR
 loads. Every name starts with ``cp_``, so the coverage report can find them in
-the Verilator coverage data (``--coverage-user``).
+the Verilator coverage data (``--coverage-user``). ``get_coverage()`` returns 0
+in Verilator, so ``make coverage`` reads the counts from the merged data,
+prints every cover point with its file, line and count, and fails if one has a
+count of zero or if none is found. A bin of a covergroup whose name starts with
+``cp_`` would be listed the same way (``cp_weights.code.w7_8``).
 
 A run end is the cycle in which STATUS.DONE rises. Its outcome is taken in the
 order configuration error, grant timeout, abort, fail, pass, so an aborted run
@@ -961,24 +965,6 @@ Three holes remain in that data, each of which needs a new test:
   specification gives for an unmapped address.
 - ``lb_acc`` line 285, the ``else`` arm: an APB read of the compactor mask
   address in the field build, checked the same way.
-
-Cover points
-------------
-
-A cover point of the test plan is a ``cover property`` whose label starts with
-``cp_``, or a bin of a covergroup whose name starts with ``cp_``, in the RTL or
-in a testbench. ``get_coverage()`` returns 0 in Verilator, so ``make coverage``
-reads the counts from the merged coverage data. It prints every cover point
-found with its file, line and count, and fails if one has a count of zero or if
-none is found. For example, this property is listed as ``cp_abort_in_capture``:
-
-.. code-block:: systemverilog
-
-   cp_abort_in_capture :
-   cover property (@(posedge clk) pmu_abort && !cut_req.se && cut_req.clk_en_core);
-
-A bin ``w7_8`` of coverpoint ``code`` in covergroup ``cp_weights`` is listed as
-``cp_weights.code.w7_8``. Coverage stays on for cover points under ``dv/``.
 
 Continuous integration
 ----------------------
