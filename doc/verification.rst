@@ -455,10 +455,8 @@ any source. The POST program is a constant of the build, so POST reaches only
 the code of a build whose POST is refused (SHIFT_DIV in the field testbench),
 and MODE is reached only in the manufacturing build.
 
-The last column names a test of ``dv/tests.list`` that hit the point in a
-build with ``--coverage-user``, read with ``verilator_coverage``. A test marked
-"expected, not measured" was not run with coverage, and the event is expected
-there from the test's own checks.
+The last column names a test of ``dv/tests.list`` that hit the point, read
+from that test's own coverage data after a full ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -469,13 +467,13 @@ there from the test's own checks.
      - hit by
    * - ``cp_post_pass``
      - a POST run passes
-     - ``post_retry`` (expected, not measured)
+     - ``post_retry``
    * - ``cp_post_fail``
      - a POST run fails
      - ``jtag_start``
    * - ``cp_post_abort``
      - a POST run is aborted
-     - ``post_retry`` (expected, not measured)
+     - ``post_retry``
    * - ``cp_post_timeout``
      - a POST run ends in a grant timeout
      - ``jtag_start``
@@ -520,7 +518,7 @@ there from the test's own checks.
      - ``periodic_run``, ``periodic_ends``
    * - ``cp_timer_abort``
      - a periodic run is aborted
-     - ``post_retry`` (expected, not measured)
+     - ``post_retry``
    * - ``cp_timer_timeout``
      - a periodic run ends in a grant timeout
      - ``periodic_ends``
