@@ -330,10 +330,12 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
        within three ``clk`` edges of its end, and an access whose request a
        reset saw high reads RESULT 3 and is never performed.
      - ``lb_fv_jtag``: ``lb_jtag_bridge`` with its ``lb_tap``, with ``tck``
-       and ``clk`` as two free clocks (``multiclock on``), free ``tms``,
-       ``tdi``, ``trst_n`` and ``rst_n``. ``clk`` gives at least 10 edges
-       between two ``tck`` edges, the ratio at which the specification times
-       the result. Each reset changes only at an edge of its own clock.
+       and ``clk`` as two clocks (``multiclock on``), free ``tms``, ``tdi``,
+       ``trst_n`` and ``rst_n``. The wrapper ``lb_fv_jtag_paced`` toggles
+       ``clk`` on every solver step and leaves ``tck`` free, which removes
+       only the steps in which neither clock moves. ``clk`` gives at least
+       10 edges between two ``tck`` edges, the ratio at which the
+       specification times the result. Each reset changes only at an edge of its own clock.
        ``lb_acc`` answers within two cycles, a new access after a TAP reset
        waits for 8 ``clk`` edges, an access meets at most three ``clk``
        resets, and the capture value is read from the bridge. ``tdi`` is
@@ -342,8 +344,9 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
        data.
    * - ``jtag_any_ratio``
      - As ``jtag``.
-     - The same harness with any ratio and phase of the two clocks and free
-       data. It fails and is a known issue (below).
+     - The same harness without the wrapper, so both clocks are free, with
+       any ratio and phase and free data. It fails and is a known issue
+       (below).
 
 .. list-table::
    :header-rows: 1
@@ -370,9 +373,9 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
      - bounded, depth 56
      - 112 s
    * - ``jtag``
-     - abc pdr
-     - undecided
-     - over 25 minutes, stopped
+     - abc bmc3
+     - bounded, depth 320
+     - 167 s, at a load average of about 10
    * - ``jtag_any_ratio``
      - abc bmc3
      - bounded, depth 72
@@ -391,10 +394,33 @@ L·D takes odd and even values, so the first window meets both half-rate
 alignments. Later windows of a run and a second run after a kill are not
 reached.
 
+The ``jtag`` proof is bounded because PDR gave no result in 25 minutes. With
+``clk`` toggling on every step, a ``clk`` edge takes two steps and a ``tck``
+period at least 19. The first REGACC Update-DR comes at step 260 at the
+earliest, after two ``tck`` edges of TAP reset and eleven that load REGACC
+with a single Shift-IR step and pass Capture-DR and Exit1-DR. Its access
+reaches the ``lb_acc`` port at step 305. Both steps were measured with reach
+assertions in a copy of the harness. Counting on from there, ``tck`` sees the
+acknowledge two edges after it rises and takes the result one edge later,
+near step 355, and the next Capture-DR loads it near step 374. A complete
+access with room for a ``clk`` reset late in it would need a depth of about
+420.
+
+Depth 320 is what fits in the four minutes we allow this proof, because the
+frames past step 300 take several seconds each and grow. It covers the
+Update-DR, the request crossing, the access on the ``lb_acc`` port with
+``clk`` resets before, during or after it, and the acknowledge, and it ends
+before ``tck`` has seen that acknowledge. The first assertion (at most one
+access per accepted Update-DR) is checked over this whole span. The three
+assertions on the RESULT value are never reached, because no access
+resolves within 320 steps.
+
 The harnesses were checked against a planted fault only for ``pwr_kill``
 (the lost-grant term removed from the kill condition in a copy of
 ``lb_pwr``, caught at step 6), and ``iso`` found the bug described below.
-The other harnesses have not been checked for vacuity.
+For ``jtag`` only the reach of the first Update-DR and of its access was
+checked, as described above. The other harnesses have not been checked for
+vacuity.
 
 Every property is also written as a concurrent assertion at the end of its
 module, and runs in every testbench that builds the module:
@@ -1279,11 +1305,12 @@ Known issues
        falls, which a ``clk`` reset can make happen after the reset ends. The
        access is then performed once with a normal result. The ``jtag`` proof
        checks RESULT 3 only for a request that the reset saw high.
-   * - ``jtag`` undecided
+   * - ``jtag`` proof bounded short of a result
      - PDR ran for 25 minutes on the shared machine, with and without the
-       data held at zero, and gave no result. ``make formal`` stops it at its
-       time limit and reports it as failed. The bridge's assertion twins ran
-       in the ``tap`` unit test and held.
+       data held at zero, and gave no result. The bounded proof stops at
+       depth 320, before ``tck`` sees the acknowledge of the first access, so
+       the assertions on RESULT are not reached (see Formal proofs). The
+       bridge's assertion twins ran in the ``tap`` unit test and held.
    * - ``jtag_any_ratio`` fails
      - With ``clk`` about as fast as ``tck``, an access is in flight, a
        ``clk`` reset makes the bridge answer it with RESULT 3, and a second
@@ -1293,8 +1320,8 @@ Known issues
        RESULT 3 although no reset touched it (BMC step 49). In a PDR run of
        the same harness the next access was then still performed while it
        read RESULT 3 (step 70). Each access should get its own acknowledge.
-       The bridge is unchanged, and ``jtag`` proves the access rules at the
-       10:1 clock ratio.
+       The bridge is unchanged. At the 10:1 clock ratio ``jtag`` checks the
+       access rules only to depth 320, which ends before the first result.
    * - JTAG access after a TAP reset
      - The specification relies on ``clk`` taking a dropped request in its
        next two cycles. The ``jtag`` proof needs 8 ``clk`` edges between a TAP

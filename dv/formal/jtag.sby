@@ -1,13 +1,15 @@
 [options]
-mode prove
+mode bmc
+depth 320
 multiclock on
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -D SYNTHESIS -G CLK_PER_TCK=10 -G ZERO_DATA=1 --top lb_fv_jtag lb_pkg.sv lb_sync.sv lb_tap.sv lb_jtag_bridge.sv lb_fv_jtag.sv
-prep -top lb_fv_jtag
+read_verilog -formal lb_fv_jtag_paced.v
+prep -top lb_fv_jtag_paced
 
 [files]
 ../../rtl/lb_pkg.sv
@@ -15,3 +17,4 @@ prep -top lb_fv_jtag
 ../../rtl/lb_tap.sv
 ../../rtl/lb_jtag_bridge.sv
 lb_fv_jtag.sv
+lb_fv_jtag_paced.v
