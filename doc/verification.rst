@@ -373,9 +373,9 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
      - bounded, depth 56
      - 112 s
    * - ``jtag``
-     - abc bmc3
-     - bounded, depth 320
-     - 167 s, at a load average of about 10
+     - abc bmc3 after scorr and dretime
+     - bounded, depth 420
+     - 178 s, fails at step 360
    * - ``jtag_any_ratio``
      - abc bmc3
      - bounded, depth 72
@@ -383,7 +383,8 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
 
 The run times are wall-clock times of one run on the shared build machine
 at a load average of about 35 on 8 cores. The CPU time is far lower (62 s
-for ``occ`` in one run of 304 s).
+for ``occ`` in one run of 304 s). ``jtag`` was timed alone, at a load
+average of about 6, and took 174 s of CPU time.
 
 The ``occ`` proof is bounded because PDR did not converge on the window
 counters in two runs of about ten minutes each. Depth 56 reaches the end of
@@ -402,18 +403,16 @@ with a single Shift-IR step and pass Capture-DR and Exit1-DR. Its access
 reaches the ``lb_acc`` port at step 305. Both steps were measured with reach
 assertions in a copy of the harness. Counting on from there, ``tck`` sees the
 acknowledge two edges after it rises and takes the result one edge later,
-near step 355, and the next Capture-DR loads it near step 374. A complete
-access with room for a ``clk`` reset late in it would need a depth of about
-420.
+near step 355, and the next Capture-DR loads it near step 374.
 
-Depth 320 is what fits in the four minutes we allow this proof, because the
-frames past step 300 take several seconds each and grow. It covers the
-Update-DR, the request crossing, the access on the ``lb_acc`` port with
-``clk`` resets before, during or after it, and the acknowledge, and it ends
-before ``tck`` has seen that acknowledge. The first assertion (at most one
-access per accepted Update-DR) is checked over this whole span. The three
-assertions on the RESULT value are never reached, because no access
-resolves within 320 steps.
+The proof runs to depth 420, which covers one complete access and leaves
+about two ``tck`` periods for a ``clk`` reset that lands late in it. Plain
+bmc3 reached only about step 320 in four minutes, because the steps past 300
+take several seconds each and grow. ABC therefore first merges equivalent
+flops (scorr) and retimes the model (dretime), which takes it from 136 to 97
+latches, and bmc3 then reaches step 360 in about three minutes. SymbiYosys
+replays every trace on the model as read, without these reductions. The
+proof fails at step 360 and is a known issue (below).
 
 The harnesses were checked against a planted fault only for ``pwr_kill``
 (the lost-grant term removed from the kill condition in a copy of
@@ -1305,12 +1304,20 @@ Known issues
        falls, which a ``clk`` reset can make happen after the reset ends. The
        access is then performed once with a normal result. The ``jtag`` proof
        checks RESULT 3 only for a request that the reset saw high.
-   * - ``jtag`` proof bounded short of a result
-     - PDR ran for 25 minutes on the shared machine, with and without the
-       data held at zero, and gave no result. The bounded proof stops at
-       depth 320, before ``tck`` sees the acknowledge of the first access, so
-       the assertions on RESULT are not reached (see Formal proofs). The
-       bridge's assertion twins ran in the ``tap`` unit test and held.
+   * - ``jtag`` fails at step 360
+     - ``lb_acc`` finishes the access (``access_done``) in the ``clk`` cycle
+       that ends at step 307, and ``rst_in`` is low at that edge, so the
+       access is counted as performed and a ``clk`` reset starts with the
+       same edge. After the reset the bridge answers the request, which is
+       still high, with RESULT 3, and ``tck`` takes that result at step 360.
+       The fourth assertion expects RESULT 3 with no access performed,
+       because the harness counts a reset sampled at that edge as catching
+       the request unserved. The proof got RESULT 3 with the access performed
+       once. The specification allows RESULT 3 for an access that was
+       performed but whose result had not reached ``tck``, so we read this as
+       the harness looking one edge early rather than the bridge being wrong. The
+       assertion stays as written until that is decided. PDR had given no
+       result in 25 minutes.
    * - ``jtag_any_ratio`` fails
      - With ``clk`` about as fast as ``tck``, an access is in flight, a
        ``clk`` reset makes the bridge answer it with RESULT 3, and a second
@@ -1321,7 +1328,7 @@ Known issues
        the same harness the next access was then still performed while it
        read RESULT 3 (step 70). Each access should get its own acknowledge.
        The bridge is unchanged. At the 10:1 clock ratio ``jtag`` checks the
-       access rules only to depth 320, which ends before the first result.
+       access rules to depth 420 and fails on the case above.
    * - JTAG access after a TAP reset
      - The specification relies on ``clk`` taking a dropped request in its
        next two cycles. The ``jtag`` proof needs 8 ``clk`` edges between a TAP

@@ -1,10 +1,10 @@
 [options]
 mode bmc
-depth 320
+depth 420
 multiclock on
 
 [engines]
-abc bmc3
+abc scorr; dc2; dretime; dc2; bmc3
 
 [script]
 read_slang -D SYNTHESIS -G CLK_PER_TCK=10 -G ZERO_DATA=1 --top lb_fv_jtag lb_pkg.sv lb_sync.sv lb_tap.sv lb_jtag_bridge.sv lb_fv_jtag.sv
