@@ -114,7 +114,10 @@ module lb_fv_jtag
       valid_cycles <= valid_cycles + 1'b1;
     end
     clk_edges <= clk_edges + 1'b1;
-    if ((!rst_n || !rst_in) && u_bridge.request_q && outstanding && (performed == base)) begin
+    // An access that lb_acc completes on the edge that starts a reset counts as
+    // served, because the specification lets it read as abandoned
+    if ((!rst_n || !rst_in) && u_bridge.request_q && outstanding && (performed == base)
+        && !(rst_n && access_valid && access_done)) begin
       caught_epoch <= caught_epoch + 1'b1;
     end
     if (!rst_n) begin
