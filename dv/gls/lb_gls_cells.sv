@@ -23,3 +23,11 @@ module DLLx1_ASAP7_75t_R (
     if (!CLK) Q = D;
   end
 endmodule
+
+module DFFHQx4_ASAP7_75t_R (
+    output reg Q,
+    input      D,
+    input      CLK
+);
+  always @(posedge CLK) Q <= D;
+endmodule

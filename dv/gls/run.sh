@@ -24,8 +24,8 @@ status=0
 
 # POST on the CUT model: Verilator, the flops starting at random values. Verilator evaluates
 # the library's UDP flops in zero delay such that a flop can take the new value of the flop
-# before it, so the two sequential cells come from lb_gls_cells.sv and the others from the
-# library.
+# before it, so the sequential cells that synthesis uses come from lb_gls_cells.sv and the
+# others from the library.
 vmodels=("$cells"/empty.v)
 for model in "$cells"/*RVT*.v; do
   [[ "$model" == *_SEQ_* ]] || vmodels+=("$model")
