@@ -66,76 +66,57 @@ from the grant until the CUT has been reset again.
 ## Build and test
 
 The test command is `make test`. It runs every test of `dv/tests.list` (unit
-testbenches, the CUT model self-test, the top-level tests, the netlist checks
-and the constant check) in parallel and ends with a line `N passed, N failed`.
-A test passes when it exits with status zero and prints a `PASS` line. A
-missing file, a crash or a time-out is a failure.
+testbenches, the CUT model self-test, the top-level tests of both builds, the
+same PMU, reset and JTAG tests with the synchronizer model on, the netlist
+checks and the constant check) in parallel and ends with a line
+`N passed, N failed`. A test passes when it exits with status zero and prints a
+`PASS` line. A missing file, a crash or a time-out is a failure.
 
 | target | action |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each shipped build, with the waivers and their reasons in `rtl/lb_lint.vlt` |
 | `make elab` | Yosys (`read_slang`) elaborates each build, and `scripts/check_elab.py` fails on a latch outside `lb_clk_gate`, a combinational loop, an undriven or multiply driven net |
-| `make test` | builds each testbench once and runs the tests of `dv/tests.list` |
-| `make coverage` | after `make test`, merges the coverage data of every test with `verilator_coverage`, fails below 90% of the `rtl/` lines or branches of a build, and lists the `cp_` cover points and fails on one never hit |
-| `make mutants` | runs the deliberate test bugs of `dv/mutants.tsv` for the units in `dv/mutant_units.list`, each on its own copy of the tree under `build/mutants/` |
+| `make test` | builds each testbench once, with line, branch and cover-point coverage of `rtl/`, and runs the tests of `dv/tests.list` |
+| `make coverage` | after `make test`, merges the coverage data of every test with `verilator_coverage`, fails below 90% of the `rtl/` lines or branches of a build, and fails on a `cp_` cover point that was never hit (exclusions and their reasons in `dv/coverage_waivers`) |
+| `make formal` | the SymbiYosys proofs of `dv/formal`, one line each with full or bounded and its depth |
+| `make mutants` | runs the deliberate test bugs of `dv/mutants.tsv`, each on its own copy of the tree under `build/mutants/`, and the eqy proofs and waivers of `dv/mutant_notes.list` |
 | `make mutants-draw` | removes the rows whose line is gone or that no longer build, then draws new rows with `shuf` up to 30 |
 | `make const` | regenerates `rtl/lb_const_pkg.sv` with `scripts/gen_const.py` (galois checks every polynomial) |
 | `make golden` | regenerates the POST golden signatures from the reference model |
+| `make weights` | regenerates the POST weight sets and schedule (`dv/tests/cases/post_weights.svh`) from the CUT netlist with `dv/program/select_weights.py` |
 | `make netlist`, `make netlist-check`, `make xreach` | the CUT gate netlist in kyupy: signatures and X reach |
+| `make faults` | stuck-at and transition fault grading of the CUT netlist on a fixed 2,000-fault sample, weighted against uniform patterns and hold off against hold on, at 4,096 patterns |
+| `make faults-full` | the full collapsed stuck-at and transition lists, spread over `JOBS` processes (default `nproc`) |
+| `make toggles` | mean CUT toggles per shift cycle with holding off and on |
 | `make synth` | ASAP7 synthesis of each build in the OpenROAD flow (`build/synth/<build>`) and its timing before placement at 600 MHz |
 | `make pnr` | layout of each build whole in the OpenROAD flow (`build/pnr/<build>`), checked by `syn/pnr_report.tcl`; `NUM_CORES` defaults to `nproc` |
-| `make weights` | regenerates the POST weight sets and schedule (`dv/tests/cases/post_weights.svh`) from the CUT netlist with `dv/program/select_weights.py` |
 | `make gls` | gate-level tests of the synthesized `lb_field` (after `make synth`): a POST against the reference model in Verilator, and a reset from X in Icarus |
-| `make toggles` | mean CUT toggles per shift cycle with holding off and on |
-| `make faults` | stuck-at and transition fault grading of the CUT netlist on a fixed 2,000-fault sample, weighted against uniform patterns and hold off against hold on, at 4,096 patterns |
-| `make faults-full` | the full collapsed stuck-at and transition lists, spread over `JOBS` processes (default `nproc`), outside CI |
 | `make format-check` | fails if an `rtl/*.sv` file differs from `verible-verilog-format` output |
 
 A subset of the tests can be run with `make test TESTS="occ stim"`. The number
 of parallel jobs follows the cores of the machine, and `LB_JOBS` lowers it.
-Everything is built under `build/`.
+Everything is built under `build/`. Synthesis, layout, the gate-level tests,
+the fault grading and the toggle measurement run outside CI.
 
 The tools are Verilator 5.052, Icarus Verilog 13, Yosys 0.69 with `read_slang`,
-slang, Verible and the OpenROAD flow with its ASAP7 platform. `make venv` makes
-the Python environment in `build/venv` with galois from PyPI, and the fault
-targets add kyupy, numba and python-sat (the SAT solver of the redundancy proofs).
+slang, Verible, SymbiYosys and eqy, and the OpenROAD flow with its ASAP7
+platform. `make venv` makes the Python environment in `build/venv` with galois
+from PyPI, and the fault targets add kyupy, numba and python-sat (the SAT
+solver of the redundancy proofs).
 
 `.ci/run` is the continuous-integration script. It installs the Debian packages
 of any tool that is missing and the Python environment, runs `make lint`,
 `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, in
 that order, and ends with one line `N passed, N failed` that counts each lint
-build, each elaboration, each test, the coverage check, the formal check and
-each mutant. It prints the time of each target and the number of cores, and it
-exits non-zero if any check failed.
+build, each test, the elaboration, the coverage check, each proof and each
+mutant. It prints the time of each target and the number of cores, and exits
+non-zero if any check failed. The known issues of `dv/known_issues.list` run
+but are reported apart and not counted.
 
 ## Measured results
 
-| figure | value | target | measured by |
-| --- | --- | --- | --- |
-| default POST run length (4,096 patterns, L = 256, D = 4, W = 24) | 4,293,689 cycles = 4,292,608 + 24 + 1,024 + 16 + 16 + 1 | formula exactly | `make test TESTS=post_default` |
-| interval signatures, RTL against the kyupy netlist and fold model | bit for bit on every interval checked | bit for bit | `make netlist-check`, `make test TESTS="netlist_sig_default netlist_sig_mixed"` |
-| chains that can capture an X (4 core then 4 half pulses) | 20 and 21, equal to `x_source_chains` | contained | `make xreach` |
-| mean CUT toggles per shift cycle, hold on (d = 12) against hold off | 28.1% | at most 30% | `make toggles` |
-| `rtl/` line and branch coverage, `lb_field` (36 of 38 tests) | 99.0% of lines, 99.1% of branches | 90% each | `make coverage` |
-| `rtl/` line and branch coverage, `lb_mfg` (same data) | 99.2% of lines, 99.4% of branches | 90% each | `make coverage` |
-| `make test` on two cores, machine load 25 to 37 | 3,946 s, 39 passed, 4 failed (three time-outs) | a whole CI run well inside two hours | `.ci/run` |
-| one top-level testbench build, two cores shared by two builds, same load | about 10 min | | `.ci/run` |
-| stuck-at coverage, 4,096 weighted patterns, over every fault (set against the target) | 87.05% (1,741 of a 2,000-fault sample, 85.5 to 88.5) | 95%, missed | `make faults` |
-| same without the 101 sampled faults proven untestable (96 tied, 5 redundant by SAT) | 91.68% (1,741 of 1,899, 90.4 to 92.8) | | `make faults` |
-| transition coverage, 4,096 weighted patterns, pairs (1, 2) of 2 core and 2 half pulses, over every fault (set against the target) | 52.40% (1,048 of a 2,000-fault sample, 50.2 to 54.6) | 85%, missed | `make faults` |
-| same without the 261 sampled faults proven untestable (180 tied, 81 redundant by SAT) | 60.26% (1,048 of 1,739, 57.9 to 62.5) | | `make faults` |
-| weighted over uniform stuck-at, same sample | +3.50 points (+2.2 to +4.8) | at least 5, missed | `make faults` |
-| stuck-at cost of holding at d = 12, 4,096 patterns, same sample | −1.00 points (−1.97 to −0.03), so holding gains coverage | at most 2 | `make faults` |
-| full collapsed lists (365,966 stuck-at, 501,652 transition faults) | not graded, stopped unfinished on a loaded machine | | `make faults-full` |
-| synthesized `lb_field`, POST on the CUT model against the reference model | 2 intervals (default) and all 8 (`GLS_ARGS=+intervals=8`): every signature bit for bit, every CUT control in every cycle | bit for bit | `make gls` |
-| synthesized `lb_field` started from X (Icarus) | every control output known from the reset on | known | `make gls` |
-| `lb_field` synthesis on ASAP7, slow corner, 600 MHz | 19,560 cells, 2,703 µm², worst setup slack +112 ps | no negative slack | `make synth` |
-| `lb_mfg` layout on ASAP7, `clk` 600 MHz, `tck` 25 MHz, both corners | after clock tree synthesis: 29,513 instances, 3,699 µm², worst setup −3.6 ps, worst hold +0.6 ps; routing not finished (3 cores, 58 min to that stage) | every net routed, no DRC violation, no negative slack | `make pnr` |
-| `lb_field` layout, same clocks | first layout, before the current `lb_acc` and SDC: after global routing 24,412 instances, 3,032 µm², worst setup −9.1 ps, worst hold +23.0 ps (3 cores, 98 min) | as above | `make pnr` |
+@@RESULTS@@
 
 ## Known issues
 
-The coverage targets are missed (above), the full fault lists were not graded,
-the testbenches carry no `cp_` cover points yet, and neither layout has been
-routed to the end with the current RTL. `doc/verification.rst` keeps the list
-with the reason for each.
+@@KNOWN@@
