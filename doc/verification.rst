@@ -378,7 +378,7 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
    * - ``jtag``
      - abc bmc3 after scorr and dretime
      - bounded, depth 420
-     - 178 s, fails at step 360
+     - 1,178 s, passes (beyond the 300 s limit, see the known issues)
    * - ``jtag_any_ratio``
      - abc bmc3
      - bounded, depth 72
@@ -413,9 +413,20 @@ about two ``tck`` periods for a ``clk`` reset that lands late in it. Plain
 bmc3 reached only about step 320 in four minutes, because the steps past 300
 take several seconds each and grow. ABC therefore first merges equivalent
 flops (scorr) and retimes the model (dretime), which takes it from 136 to 97
-latches, and bmc3 then reaches step 360 in about three minutes. SymbiYosys
-replays every trace on the model as read, without these reductions. The
-proof fails at step 360 and is a known issue (below).
+latches. SymbiYosys replays every trace on the model as read, without these
+reductions. Retiming can shift the step count of the reduced model by its
+retiming lag, so the depth is exact only within those few steps.
+
+A first run of this proof failed at step 360. There ``lb_acc`` completed the
+access in the ``clk`` cycle whose edge also started a ``clk`` reset, and the
+bridge answered with RESULT 3. The specification allows RESULT 3 for an access
+that was performed but whose result had not reached ``tck``, and the harness
+had counted the reset as catching the request unserved because it compared
+the access count from before that edge. The harness now counts an access
+completed on that edge as served. With it the proof passes to depth 420 in
+1,178 s (``make formal PROOFS=jtag FORMAL_TIMEOUT=1500``, load average about
+15 on 8 cores), which is beyond the 300 s that ``make formal`` gives each
+proof, so in CI it stops undecided and is listed as a known issue.
 
 The harnesses were checked against a planted fault only for ``pwr_kill``
 (the lost-grant term removed from the kill condition in a copy of
@@ -1291,20 +1302,10 @@ Known issues
        falls, which a ``clk`` reset can make happen after the reset ends. The
        access is then performed once with a normal result. The ``jtag`` proof
        checks RESULT 3 only for a request that the reset saw high.
-   * - ``jtag`` fails at step 360
-     - ``lb_acc`` finishes the access (``access_done``) in the ``clk`` cycle
-       that ends at step 307, and ``rst_in`` is low at that edge, so the
-       access is counted as performed and a ``clk`` reset starts with the
-       same edge. After the reset the bridge answers the request, which is
-       still high, with RESULT 3, and ``tck`` takes that result at step 360.
-       The fourth assertion expects RESULT 3 with no access performed,
-       because the harness counts a reset sampled at that edge as catching
-       the request unserved. The proof got RESULT 3 with the access performed
-       once. The specification allows RESULT 3 for an access that was
-       performed but whose result had not reached ``tck``, so we read this as
-       the harness looking one edge early rather than the bridge being wrong. The
-       assertion stays as written until that is decided. PDR had given no
-       result in 25 minutes.
+   * - ``jtag`` beyond the time limit
+     - The bounded proof passes to depth 420 in about 20 minutes, beyond the
+       300 s that ``make formal`` gives each proof, so CI stops it undecided
+       and reports it apart. Run it with ``FORMAL_TIMEOUT=1500``.
    * - ``jtag_any_ratio`` fails
      - With ``clk`` about as fast as ``tck``, an access is in flight, a
        ``clk`` reset makes the bridge answer it with RESULT 3, and a second
@@ -1315,7 +1316,7 @@ Known issues
        the same harness the next access was then still performed while it
        read RESULT 3 (step 70). Each access should get its own acknowledge.
        The bridge is unchanged. At the 10:1 clock ratio ``jtag`` checks the
-       access rules to depth 420 and fails on the case above.
+       access rules to depth 420 and passes.
    * - JTAG access after a TAP reset
      - The specification relies on ``clk`` taking a dropped request in its
        next two cycles. The ``jtag`` proof needs 8 ``clk`` edges between a TAP
