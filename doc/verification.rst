@@ -1100,31 +1100,31 @@ Measured figures
      -
      - ``make toggles``
    * - stuck-at coverage, 4,096 POST patterns, every fault
-     - 87.05% (85.5 to 88.5)
+     - 87.90% (86.4 to 89.3)
      - 95%
      - ``make faults`` (2,000-fault sample)
    * - same without proven-untestable faults (96 tied, 5 by SAT)
-     - 91.68% (90.4 to 92.8)
+     - 92.58% (91.3 to 93.7)
      -
      - ``make faults`` (2,000-fault sample)
-   * - transition coverage, same patterns, every fault
-     - 52.40% (50.2 to 54.6)
+   * - transition coverage, same patterns, every consecutive pulse pair, every fault
+     - 55.95% (53.8 to 58.1)
      - 85%
      - ``make faults`` (2,000-fault sample)
    * - same without proven-untestable faults (180 tied, 81 by SAT)
-     - 60.26% (57.9 to 62.5)
+     - 64.35% (62.1 to 66.6)
      -
      - ``make faults`` (2,000-fault sample)
    * - stuck-at coverage, 4,096 uniform patterns without holding
-     - 83.55% (81.9 to 85.1)
+     - 84.00% (82.3 to 85.5)
      -
      - ``make faults`` (2,000-fault sample)
    * - weighted over uniform stuck-at
-     - +3.50 points (+2.2 to +4.8)
+     - +3.90 points (+2.7 to +5.1)
      - at least 5 points
      - ``make faults`` (2,000-fault sample)
    * - stuck-at cost of holding at d = 12, 4,096 patterns
-     - −1.00 points (−1.97 to −0.03)
+     - +0.20 points (−0.56 to +0.96)
      - at most 2 points
      - ``make faults`` (2,000-fault sample)
    * - full collapsed lists (365,966 stuck-at, 501,652 transition faults)
@@ -1163,23 +1163,26 @@ samples, ``make faults``):
      - 76
      - 76 by SAT
    * - never excited
-     - 17
-     - 422
+     - 15
+     - 375
      - none
    * - excited but not propagated
-     - 144
-     - 271
+     - 129
+     - 247
      - 3 and 2 by SAT
    * - undetected in all
-     - 259
-     - 952
+     - 242
+     - 881
      - 101 and 261
 
-Of the 158 undetected stuck-at faults that are neither tied nor proven, 64
+Of the 141 undetected stuck-at faults that are neither tied nor proven, 70
 showed a one-frame test in simulation (their effect reached a useful flop but
-not an observed cell by the end of the window) and 94 have one by SAT, so they
-are random-pattern resistant rather than redundant. The never-excited class is
-where weight sets chosen for the CUT would help first.
+not an observed cell by the end of the window) and 71 have one by SAT, so they
+are random-pattern resistant rather than redundant. Of the transition faults,
+30 showed a one-frame test in simulation and 590 have one by SAT. The program
+is the POST program of the testbench: generated weight sets, a schedule of 128
+patterns per set, 4 core and 4 half pulses, density 12 on every chain and
+chains 20 and 21 masked.
 
 Layout
 ------
@@ -1226,13 +1229,45 @@ Known issues
 
    * - issue
      - reason
-   * - no cover points of the test plan
-     - The testbenches carry no ``cp_`` cover points yet, so ``make coverage``
-       fails on that check.
-   * - coverage data of ``acc`` and ``netlist_sig_default`` missing
-     - In the two-core run ``acc`` did not build within its limit and
-       ``netlist_sig_default`` timed out, so the figures are from 36 of the 38
-       tests that write coverage data.
+   * - stuck-at coverage 87.90% against 95%
+     - Missed after two programs: hand-made weight sets with 2 core and 2 half
+       pulses (87.05%), then sets chosen on the netlist by ``make weights``
+       with 4 and 4 pulses (87.90%, within the first one's interval). Of the
+       242 undetected sampled faults, 96 are tied by the test-mode constants,
+       2 have no path to an observed cell, 15 were never excited and 129 were
+       excited but not propagated. Most of the last two classes sit behind the
+       wide comparators and decoders of the CUT, which keeps them. We reason,
+       without having measured it, that a per-chain weight cannot bias them
+       because one chain carries compare bits of both polarities.
+   * - transition coverage 55.95% against 85%
+     - Missed after the same two programs (52.40%, then 55.95% with every
+       consecutive pulse pair graded). Of the 881 undetected sampled faults,
+       180 are tied, 3 have no path, 76 are cross-domain only, 375 never made
+       a transition and 247 were launched but not propagated.
+   * - weighted over uniform +3.90 points against 5
+     - Missed after the same two programs (+3.50, then +3.90 points).
+   * - ``make pnr`` of ``lb_field`` not finished
+     - The second layout, with the registered APB address, reached detailed
+       routing. After global routing it had 24,265 instances, 3,011 µm², a
+       worst setup slack of +0.5 ps at the slow corner (reset recovery into
+       ``lb_cmp``) and +25 ps of hold. The first layout, before that change,
+       reached global routing at −9.1 ps on the APB read path. No routed
+       figures, DRC counts or unrouted-net counts exist yet.
+   * - ``make pnr`` of ``lb_mfg`` not finished
+     - The layout reached clock tree synthesis with a worst setup slack of
+       −3.6 ps on the APB read path (``addr`` register of ``lb_acc``, clock
+       insertion delay 292 ps, decode and read multiplexer to ``prdata``) and
+       +0.6 ps of hold, and the run was not resumed. The port budgets assume
+       neighbours clocked at the root of the tree, so the insertion delay
+       counts against every output port path.
+   * - release 1.0 not declared
+     - The layouts are not finished and the JTAG bridge has two open cases in
+       which an access can be performed or reported against the
+       specification's rules after a ``clk``-domain reset (below).
+   * - CI on two cores not measured
+     - ``.ci/run`` was timed once on eight cores (see Continuous integration).
+       A two-core machine was not available unloaded, so the fit inside two
+       hours there is estimated, not measured.
    * - three coverage holes
      - ``lb_pwr`` lines 231 to 235, and two ``else`` arms in ``lb_acc`` at lines
        192 and 285. Each needs a new test, described under code coverage.
@@ -1240,32 +1275,6 @@ Known issues
      - ``dv/fault/run.sh`` does not pass plusargs to its simulation, so
        ``fault_grade`` writes no data of its own and is waived. The ``pwr`` unit
        test runs three seeds into one file, so only the last seed counts.
-   * - CI time on two cores not measured in full
-     - The two-core run shared the machine at a load of 25 to 37, and
-       ``make test`` took 3,946 s with three time-outs. ``make mutants`` was
-       stopped before it ended and was not timed.
-   * - unit builds near their time limits
-     - Under that load the ``acc`` build exceeded the 120 s limit of its script
-       three times, with and without the coverage flags' extra files, and
-       ``tap`` once exceeded its 300 s limit and passed on a second run. An
-       unloaded build of ``acc`` was not tried.
-   * - coverage cost at the top level
-     - Measured only on the ``occ`` unit test (about a third more simulation
-       time). The top-level testbenches were not timed without coverage.
-   * - ``make pnr`` of ``lb_mfg`` not finished
-     - The layout reached clock tree synthesis with a worst setup slack of
-       −3.6 ps on the APB read path (``addr`` register of ``lb_acc``, clock
-       insertion delay 292 ps, decode and read multiplexer to ``prdata``) and
-       +0.6 ps of hold. Routing, the DRC and unrouted counts and the routed
-       slack per corner have not been measured.
-   * - ``make pnr`` of ``lb_field`` not run with the current RTL
-     - The only layout of ``lb_field`` predates the ``lb_acc`` address
-       register and the current SDC. It reached global routing at −9.1 ps of
-       setup slack on the same read path. The next step for that path is to
-       register a one-hot word select in the setup phase, so that the access
-       phase only has the AND-OR of the read multiplexer.
-   * - ``make synth`` not repeated after the ``lb_acc`` change
-     - Its last figures are of the netlist before the change.
    * - full fault lists
      - Not graded. ``make faults-full`` was started with ``JOBS=4`` at nice 10
        on a machine shared with other runs (load about 32 on 8 cores), its
@@ -1289,12 +1298,6 @@ Known issues
      - PDR did not converge on the window counters, so the capture window is
        proved to depth 56, the first window of a run in the small
        configuration (see Formal proofs).
-   * - isolation and POST_PENDING
-     - The specification keeps isolation on while POST is pending, and names
-       only the fail lock as an exception. A passing POST releases isolation
-       in cycle X0 + RERESET + ISO_HOLD and clears POST_PENDING with DONE one
-       cycle later, as it does for the lock. The ``iso`` proof checks that
-       exception, and either the specification or the RTL must change.
    * - JTAG access in flight at a ``clk`` reset
      - The specification says such an access captures RESULT 3 and is never
        performed. An Update-DR taken while the acknowledge of the previous
@@ -1324,34 +1327,9 @@ Known issues
        ``clk`` performs, and acknowledges, after the next Update-DR has raised
        its request, so the two can be confused when ``clk`` is much slower
        than ``tck``.
-   * - stuck-at coverage 87.90% against 95%
-     - Best of two programs (hand-made sets 87.05%, generated sets 87.90%,
-       within each other's interval). 111 of the 242 undetected sampled faults
-       sit on lines that never take the other value. Among them are the
-       branches of the CUT reset input, stuck at 1, which the capture holds
-       inactive, and lines behind the wide comparators and decoders. We reason,
-       without having measured it, that a per-chain weight cannot bias these,
-       because one chain carries compare bits of both polarities. The CUT keeps
-       these structures, so no test point was added.
-   * - transition coverage 53.20% against 85%
-     - Best of two programs (hand-made sets 52.40%, generated sets 53.20%).
-       838 of the 936 undetected sampled faults are launched but not
-       propagated. The grader takes the first two pulses of a domain as launch
-       and capture, so the extra pulses of the current program do not count
-       yet.
    * - restitching of the X-source chains not done
      - Chain 21 carries the 232 program-table cells next to the waveform output
        cells, so the table's write logic is not observed.
-   * - full fault lists not graded
-     - About three hours of one core; only the 2,000-fault samples were run.
-   * - coverage and formal targets
-     - Line and branch coverage and SymbiYosys proofs are not set up.
-   * - ``make pnr``
-     - Not set up. ``make synth`` times the synthesized netlist before
-       placement only, and the manufacturing build is not synthesized yet.
-   * - RAM X in the fault grader
-     - The grader is two-valued and holds the RAM outputs at zero, which is
-       optimistic for faults that reach the masked chains' logic.
    * - REGACC result across a ``clk``-domain reset
      - Found by reasoning, with no test that can show it in two-state
        simulation. The reset clears the bridge's result and read-data
@@ -1361,5 +1339,5 @@ Known issues
        same case with a second sample, and the REGACC path does not yet.
    * - ``gls_post`` does not use the library's flop and latch models
      - Verilator 5.052 runs the ASAP7 UDP flop models so that a two-flop chain
-       shifts in one edge, so ``DFFASRHQNx1`` and ``DLLx1`` are behavioural
-       models in ``gls_post``. Only ``gls_xreset`` (Icarus) runs them.
+       shifts in one edge, so ``DFFASRHQNx1``, ``DFFHQx4`` and ``DLLx1`` are
+       behavioural models in ``gls_post``. Only ``gls_xreset`` (Icarus) runs them.
