@@ -1187,38 +1187,48 @@ chains 20 and 21 masked.
 Layout
 ------
 
-``make pnr`` lays each build out whole in the OpenROAD flow on ASAP7 (the
-constraints are described in the design document, section Physical design) and
-``syn/pnr_report.tcl`` reads the routed result. Slack is taken after routing
-with the extracted parasitics, at the slow (WC) and fast (BC) corners, with
-``clk`` at 600 MHz and ``tck`` at 25 MHz. The wall times below were taken on a
-shared machine with a load of 25 to 35 on 8 cores.
+``make synth`` synthesizes each build in the OpenROAD flow on ASAP7 and times
+the buffered netlist before placement (``syn/report.tcl``). ``make pnr`` lays
+each build out whole (the constraints are described in the design document,
+section Physical design) and ``syn/pnr_report.tcl`` reads the routed result.
+Slack after routing is taken with the extracted parasitics, at the slow (WC)
+and fast (BC) corners, with ``clk`` at 600 MHz and ``tck`` at 25 MHz.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
    * - figure
-     - ``lb_mfg``
      - ``lb_field``
-   * - stage reached
-     - clock tree synthesis (``make pnr``, routing not finished)
-     - global routing, first layout before the ``lb_acc`` address register
+     - ``lb_mfg``
+   * - cells, area after synthesis (``make synth``)
+     - 19,919, 2,727 µm²
+     - 24,007, 3,340 µm²
+   * - worst setup slack before placement, WC
+     - +418 ps (APB read path to ``prdata``)
+     - +417 ps (the same path)
+   * - layout stage reached (``make pnr``)
+     - detailed routing, not finished
+     - clock tree synthesis
    * - instances (taps and hold buffers included), area
-     - 29,513, 3,699 µm²
-     - 24,412, 3,032 µm²
-   * - worst setup slack, both corners
+     - 24,265, 3,011 µm² after global routing
+     - 29,513, 3,699 µm² after clock tree synthesis
+   * - worst setup slack at that stage
+     - +0.5 ps (reset recovery into ``lb_cmp``)
      - −3.6 ps (APB read path to ``prdata``)
-     - −9.1 ps (APB read path to ``prdata``)
-   * - worst hold slack, both corners
+   * - worst hold slack at that stage
+     - +25 ps
      - +0.6 ps
-     - +23.0 ps
    * - router DRC violations, unrouted nets
      - not measured
      - not measured
-   * - cores, wall time to the stage above
-     - 3, 58 min
-     - 3, 98 min
+
+The ``lb_field`` column is the second layout of that build, with the APB address
+registered one cycle ahead. The first layout, before that change, reached
+global routing at −9.1 ps on the APB read path. The ``lb_mfg`` layout ran
+before the final SDC and was resumed by hand from clock tree synthesis, so it
+is not a clean run. Both runs used 3 cores of a shared machine, and the first
+ones took 58 and 98 minutes to the stages named.
 
 Known issues
 ------------
