@@ -376,14 +376,16 @@ def builds(root, path, number, new_text, strict=False):
 def locate(root, row, rows=()):
     """Line of the row's old text nearest to where the row is expected, so that an edit
     elsewhere in the file moves the row instead of dropping it. A text that occurs more
-    than once is expected to have moved like the nearest row of its file with a unique text."""
+    than once is expected to have moved like the nearest row of its file with a unique text.
+    Runs of white space compare equal, because the formatter realigns a line when a
+    neighbouring declaration changes."""
     path = root / row.file
     if not path.is_file():
         return None
-    lines = [text.strip() for text in path.read_text(encoding="utf-8").splitlines()]
+    lines = [" ".join(text.split()) for text in path.read_text(encoding="utf-8").splitlines()]
 
     def found(old):
-        return [index + 1 for index, text in enumerate(lines) if text == old]
+        return [index + 1 for index, text in enumerate(lines) if text == " ".join(old.split())]
 
     shift = 0
     if len(found(row.old)) > 1:
