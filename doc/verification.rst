@@ -888,11 +888,9 @@ Exclusions are kept in ``dv/coverage_waivers``, each with its reason, and
   number and a piece of its text. ``make coverage`` fails if the line no longer
   reads that text, so a waiver never moves to another line unnoticed.
 
-The figures below are from ``make coverage`` in the two-core run of
-``.ci/run`` described under continuous integration. They hold the data of 36 of
-the 38 tests that write coverage data, because ``acc`` did not build within its
-script's 120 s limit and ``netlist_sig_default`` timed out, so that
-``make coverage`` failed on their missing data and on the missing cover points.
+The figures below are from ``make coverage`` after a full ``make test`` of
+the integrated tree, with the data of every test that writes it. Every cover
+point was hit.
 
 .. list-table::
    :header-rows: 1
@@ -903,9 +901,9 @@ script's 120 s limit and ``netlist_sig_default`` timed out, so that
      - branches
      - expressions
    * - ``lb_acc``
-     - 149 of 149 (100.0%)
-     - 87 of 89 (97.8%)
-     - 92 of 92 (100.0%)
+     - 193 of 193 (100.0%)
+     - 171 of 174 (98.3%)
+     - 179 of 180 (99.4%)
    * - ``lb_clk_gate``
      - 1 of 1 (100.0%)
      - 2 of 2 (100.0%)
@@ -935,9 +933,9 @@ script's 120 s limit and ``netlist_sig_default`` timed out, so that
      - 2 of 2 (100.0%)
      - 2 of 2 (100.0%)
    * - ``lb_jtag_bridge``
-     - 33 of 33 (100.0%)
-     - 48 of 48 (100.0%)
-     - 29 of 29 (100.0%)
+     - 46 of 46 (100.0%)
+     - 58 of 58 (100.0%)
+     - 45 of 45 (100.0%)
    * - ``lb_occ``
      - 77 of 77 (100.0%)
      - 45 of 45 (100.0%)
@@ -957,7 +955,7 @@ script's 120 s limit and ``netlist_sig_default`` timed out, so that
    * - ``lb_seq``
      - 69 of 69 (100.0%)
      - 57 of 57 (100.0%)
-     - 95 of 95 (100.0%)
+     - 96 of 96 (100.0%)
    * - ``lb_seq_check``
      - 11 of 11 (100.0%)
      - 10 of 10 (100.0%)
@@ -971,7 +969,7 @@ script's 120 s limit and ``netlist_sig_default`` timed out, so that
      - 11 of 11 (100.0%)
      - 20 of 20 (100.0%)
    * - ``lb_sync``
-     - 1 of 1 (100.0%)
+     - 3 of 3 (100.0%)
      - 2 of 2 (100.0%)
      - 2 of 2 (100.0%)
    * - ``lb_tap``
@@ -979,26 +977,26 @@ script's 120 s limit and ``netlist_sig_default`` timed out, so that
      - 73 of 73 (100.0%)
      - 48 of 48 (100.0%)
    * - ``lb_field``
-     - 505 of 510 (99.0%)
-     - 341 of 344 (99.1%)
-     - 566 of 569 (99.5%)
+     - 551 of 556 (99.1%)
+     - 425 of 429 (99.1%)
+     - 654 of 658 (99.4%)
    * - ``lb_mfg``
-     - 608 of 613 (99.2%)
-     - 472 of 475 (99.4%)
-     - 660 of 663 (99.5%)
+     - 667 of 672 (99.3%)
+     - 566 of 570 (99.3%)
+     - 764 of 768 (99.5%)
 
-Three holes remain in that data, each of which needs a new test:
+Four holes remain in that data, each of which needs a new test:
 
 - ``lb_pwr`` lines 231 to 235: in ``ST_ISO_HOLD`` the PMU goes quiet while a
   POST is still pending (``hold_reset``). A test on the POST build would abort
   the POST run with a short abort pulse, so that request, grant and abort are
   all low before the isolation hold count expires while the retry keeps POST
   pending, and check the CUT reset and the isolation against the specification.
-- ``lb_acc`` line 192, the ``else`` arm: an APB read at an address that is not
+- ``lb_acc`` line 207, the ``else`` arm: an APB read at an address that is not
   word aligned (``addr[1:0]`` not zero), checked against the response that the
   specification gives for an unmapped address.
-- ``lb_acc`` line 285, the ``else`` arm: an APB read of the compactor mask
-  address in the field build, checked the same way.
+- ``lb_acc`` lines 294 and 300, the ``else`` arms: APB reads of the MODE and
+  compactor mask addresses in the field build, checked the same way.
 
 Continuous integration
 ----------------------
@@ -1022,9 +1020,14 @@ unchanged file. The test program of the field testbench is one coroutine of
 about 14 MB, which cannot be split. Every file over 4 MB is compiled at ``-O0``
 and every other file at ``-O1``.
 
-The table gives what was measured on this machine with ``taskset`` to two
-cores, while other work kept the load of its eight cores between 25 and 37.
-The times include that contention.
+The table gives one full ``.ci/run`` from a fresh clone with an empty HOME on
+an 8-core machine. A layout run of 3 threads, a fault grading run and a
+gate-level build shared the machine, so the load average was 10 to 16. The
+run took 2,303 s and ended with 88 passed and 2 failed. The CUT self-test
+(``cut``) reached its time-out of 600 s, which has since been raised to
+1,200 s (it took 532 s in an earlier run), and mutant m07 was reported gone
+because the formatter had realigned its line, which the tool now matches with
+white space folded (m07 is killed by ``acc``).
 
 .. list-table::
    :header-rows: 1
@@ -1034,43 +1037,39 @@ The times include that contention.
      - time
      - measured by
    * - ``make lint``, each build
-     - 2 to 3 s
+     - 2 s
      - ``.ci/run``
-   * - ``make test``
-     - 3,946 s
+   * - ``make test`` (57 tests)
+     - 1,217 s
      - ``.ci/run``
    * - ``make elab``, ``make coverage``
-     - 5 s, 2 s
+     - 5 s, 3 s
      - ``.ci/run``
-   * - one top-level testbench build, two sharing the two cores
-     - about 10 min (Verilator 43 to 56 s, C++ 540 to 548 s)
-     - ``.ci/run`` (``make test``, build logs)
-   * - the test program coroutine alone, ``-O0``
+   * - ``make formal`` (6 proofs, two of them known issues)
+     - 396 s
+     - ``.ci/run``
+   * - ``make mutants`` (30 mutants, 3 eqy proofs)
+     - 638 s
+     - ``.ci/run``
+   * - the longest tests, ``post_retry`` and ``post_default``
+     - 934 s and 899 s
+     - ``.ci/run``
+   * - the test program coroutine of the field testbench alone, ``-O0``
      - 90 s
      - one compiler, load 13
    * - the same at ``-O1``
      - over 10 min, stopped
      - one compiler, load 25
-   * - a 0.9 MB CUT model file, ``-O0`` / ``-O1`` / ``-O1`` with the precompiled header
-     - 14.6 / 14.7 / 10.2 s of CPU
-     - one compiler
-   * - ``occ`` unit test, simulation without / with coverage
-     - 4.7 / 6.3 s of CPU
+   * - ``occ`` unit test, simulation without and with coverage
+     - 4.7 and 6.3 s of CPU
      - three runs each
 
-``make test`` took 3,946 s and ended with 39 passed and 4 failed.
-``netlist_sig_default`` reached its 900 s time-out while it waited for the
-field build, ``cut`` its 600 s time-out, ``acc`` did not build within 120 s,
-and ``const`` failed because the coverage script, then named
-``scripts/coverage.py``, hid the ``coverage`` package from numba. It has been
-renamed since. ``post_retry`` took 1,350 s of its 1,500 s time-out. After it,
-``make elab`` took 5 s, ``make coverage`` 2 s, and ``make formal`` failed at
-once because the target does not exist yet. ``make mutants`` was stopped
-before it ended and was not timed, so the whole of ``.ci/run`` was not timed on
-two cores, and on eight cores it was not run. The coverage counters cost about a third of the
-simulation time of a unit testbench, where the RTL is nearly all of the model.
-In a top-level testbench the CUT model and testbench carry no counters, and the
-cost there was not measured apart.
+On two cores the run was not timed. An earlier ``make test`` pinned to two
+cores with ``taskset``, while other work kept the machine's load between 25
+and 37, took 3,946 s. The tests are long single-threaded simulations after a
+few large builds, so two cores should take roughly the eight-core time of the
+longest tests plus the builds and the mutants in series, which we estimate
+at 60 to 90 minutes. That estimate has not been checked.
 
 Measured figures
 ----------------
@@ -1278,9 +1277,10 @@ Known issues
      - ``.ci/run`` was timed once on eight cores (see Continuous integration).
        A two-core machine was not available unloaded, so the fit inside two
        hours there is estimated, not measured.
-   * - three coverage holes
-     - ``lb_pwr`` lines 231 to 235, and two ``else`` arms in ``lb_acc`` at lines
-       192 and 285. Each needs a new test, described under code coverage.
+   * - four coverage holes
+     - ``lb_pwr`` lines 231 to 235, and three ``else`` arms in ``lb_acc`` at
+       lines 207, 294 and 300. Each needs a new test, described under code
+       coverage. The 90% target is met without them.
    * - coverage data of ``fault_grade`` and of two ``pwr`` seeds
      - ``dv/fault/run.sh`` does not pass plusargs to its simulation, so
        ``fault_grade`` writes no data of its own and is waived. The ``pwr`` unit
