@@ -115,8 +115,78 @@ but are reported apart and not counted.
 
 ## Measured results
 
-@@RESULTS@@
+| figure | value | target | measured by |
+| --- | --- | --- | --- |
+| default POST run length (4,096 patterns, L = 256, D = 4, W = 24) | 4,293,689 cycles = 4,292,608 + 24 + 1,024 + 16 + 16 + 1 | formula exactly | `make test TESTS=post_default` |
+| interval signatures, RTL against the kyupy netlist and fold model | bit for bit on every interval checked (POST program cut to 2 intervals of 64 patterns, and a mixed run with unequal chains, holding and a set switch on a reseed) | bit for bit | `make test TESTS="netlist_sig_default netlist_sig_mixed"` |
+| chains that can capture an X (4 core then 4 half pulses) | 20 and 21, equal to `x_source_chains` | contained | `make xreach` |
+| mean CUT toggles per shift cycle, hold on (d = 12) against hold off | 28.1% | at most 30% | `make toggles` |
+| stuck-at coverage, 4,096 POST patterns, over every fault (set against the target) | 87.90% (1,758 of a 2,000-fault sample, 86.4 to 89.3) | 95%, missed | `make faults` |
+| the same without the 101 sampled faults proven untestable (96 tied by test-mode constants, 5 redundant by SAT) | 92.58% (1,758 of 1,899, 91.3 to 93.7) | | `make faults` |
+| transition coverage, same patterns, every consecutive pulse pair of 4 core and 4 half pulses, over every fault (set against the target) | 55.95% (1,119 of a 2,000-fault sample, 53.8 to 58.1) | 85%, missed | `make faults` |
+| the same without the 261 sampled faults proven untestable (180 tied, 81 redundant by SAT) | 64.35% (1,119 of 1,739, 62.1 to 66.6) | | `make faults` |
+| stuck-at coverage of 4,096 uniform patterns without holding | 84.00% (82.3 to 85.5) | | `make faults` |
+| weighted over uniform stuck-at, same sample | +3.90 points (+2.7 to +5.1) | at least 5, missed | `make faults` |
+| stuck-at cost of holding at d = 12, 4,096 POST patterns, same sample | +0.20 points (−0.56 to +0.96) | at most 2 | `make faults` |
+| full collapsed lists (365,966 stuck-at, 501,652 transition faults) | not graded | | `make faults-full` |
+| `rtl/` line and branch coverage, `lb_field` | 99.1% of lines (551 of 556), 99.1% of branches (425 of 429) | 90% each | `make coverage` |
+| `rtl/` line and branch coverage, `lb_mfg` | 99.3% of lines (667 of 672), 99.3% of branches (566 of 570) | 90% each | `make coverage` |
+| cover points of the test plan | 70 of 70 hit | every one | `make coverage` |
+| formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window bounded to depth 56, JTAG access bounded to depth 420 passes in 1,178 s (beyond CI's 300 s limit, a known issue), JTAG access at any clock ratio fails (outside the specification's ratio, a known issue) | every proof decided and passing | `make formal` |
+| deliberate test bugs (mutants) | 30 drawn: 25 killed, 3 proved equivalent by eqy, 2 waived | at most 2 waived | `make mutants` |
+| `lb_field` synthesis on ASAP7, 600 MHz, before placement | 19,919 cells, 2,727 µm², worst setup slack +418 ps at the slow corner | no negative slack | `make synth` |
+| `lb_mfg` synthesis, same, with `tck` at 25 MHz | 24,007 cells, 3,340 µm², worst setup slack +417 ps at the slow corner | no negative slack | `make synth` |
+| `lb_field` layout on ASAP7, 600 MHz, slow and fast corners | second attempt reached detailed routing; after global routing 24,265 instances, 3,011 µm², worst setup slack +0.5 ps, worst hold slack +25 ps; no routed figures yet | every net routed, no DRC violation, no negative slack | `make pnr` |
+| `lb_mfg` layout, same, `tck` 25 MHz | after clock tree synthesis 29,513 instances, 3,699 µm², worst setup slack −3.6 ps (APB read path), hold +0.6 ps; not routed | as above | `make pnr` |
+| synthesized `lb_field`, POST on the CUT model against the reference model | 2 intervals, both signatures bit for bit, every CUT control in every cycle (1,076,251 cycles) | bit for bit | `make gls` |
+| synthesized `lb_field` started from X (Icarus) | every control output known from the reset on (3,000 cycles) | known | `make gls` |
+| `.ci/run` from a fresh clone, 8 cores shared with a layout run | 2,303 s (test 1,217 s, formal 396 s, mutants 638 s) | well inside two hours on two cores | `.ci/run` |
 
 ## Known issues
 
-@@KNOWN@@
+Each line is a missed target, a check that is not met or not run, or a
+weakness found, with its reason. `doc/verification.rst` gives the detail and
+the cause split of the undetected faults.
+
+- Stuck-at coverage is 87.90% against 95%, after two programs (hand-made weight
+  sets, then sets chosen on the netlist by `make weights`). Of the 242
+  undetected sampled faults 96 are tied by the test-mode constants, and we
+  believe, without having measured it, that most of the rest sit behind the
+  wide comparators and decoders, which a per-chain weight cannot bias.
+- Transition coverage is 55.95% against 85%, after the same two programs and
+  with 4 core and 4 half pulses graded pair by pair. 375 of the 881 undetected
+  sampled faults never made a transition and 247 were launched but not
+  propagated.
+- Weighted patterns beat uniform ones by 3.90 points against the 5 required.
+- The full fault lists have not been graded. `make faults-full` exists, and
+  the figures above come from a fixed 2,000-fault sample.
+- The X-source chains were not restitched, so chain 21 also carries 232 cells
+  of the stimulation program table whose write logic is never observed.
+- Neither layout is finished. The second `lb_field` layout reached detailed
+  routing with +0.5 ps of setup slack after global routing, and the `lb_mfg`
+  layout reached clock tree synthesis at −3.6 ps on the APB read path. No
+  routed slack, DRC or unrouted-net figure exists, so release 1.0 is not
+  declared.
+- A JTAG access whose Update-DR is taken while the acknowledge of the previous
+  access is still high can be performed after a `clk`-domain reset with a
+  normal result, where the specification says RESULT 3 and not performed. The
+  REGACC result can also mix with RESULT 3 when a reset meets a result that is
+  crossing to `tck` (found by reasoning). Both are open in `lb_jtag_bridge`.
+- With `clk` about as fast as `tck` (outside the specification's ratio of ten),
+  two `clk` resets during one access make the bridge acknowledge the old
+  request twice (`jtag_any_ratio` fails). After a TAP reset the `jtag` proof
+  needs 8 `clk` edges before the next Update-DR, where the specification relies
+  on two.
+- The `jtag` proof passes to depth 420 only in about 20 minutes, beyond the
+  300 s that CI gives a proof, so CI reports it apart. The `occ` proof is
+  bounded to the first capture window of a run.
+- Two mutants are waived (m05 and m19), each equivalent only inside `lb_core`
+  and without an eqy proof of the pair.
+- Four `rtl/` coverage holes stay open (`lb_pwr` with the PMU quiet during the
+  isolation hold of a pending POST, and three `else` arms of the `lb_acc`
+  read decode), within the 90% target.
+- The gate-level POST in Verilator uses behavioural models of the ASAP7 flops
+  and latch, because Verilator runs the library's UDP models with a
+  race between flops. The Icarus reset test uses the library's own models.
+- `.ci/run` was timed on eight cores only. Its fit inside two hours on a
+  two-core machine is an estimate (60 to 90 minutes), not a measurement.
