@@ -844,14 +844,13 @@ equivalent, and eqy reported it.
        ``lb_seq`` asserts (``a_apb_start_allowed``), so the dropped term never
        matters in ``lb_core``. No proof of the pair was made.
 
-A ``make mutants`` run with ``LB_JOBS=2``, on an 8-core machine shared with
-other jobs (load average about 30), settled m01 to m29 in 54 minutes: 24
-killed, m11 and m23 proved equivalent, m05 and m19 waived, and no other
-survivor. The run was then stopped by a signal from outside before m30 and
-m31, so the wall time of a full run was not measured. m30 was proved with the
-same ``lb_tap.eqy`` in a separate eqy run of 14 minutes on that machine. m31
-has not yet been run against ``acc``. The three eqy proofs take about a third
-of the run.
+In the ``.ci/run`` on 8 cores described under continuous integration,
+``make mutants`` took 638 s. It killed 25 mutants, proved m11, m23 and m30
+equivalent and printed the two waivers. It reported m07 as gone, because the
+formatter had realigned that line of ``lb_acc`` when a neighbouring
+declaration changed. The tool now compares old text with runs of white space
+folded, and m07 is killed by ``acc`` (run alone with
+``scripts/mutants.py run m07``).
 
 Code coverage
 -------------
