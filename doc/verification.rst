@@ -1206,27 +1206,29 @@ and fast (BC) corners, with ``clk`` at 600 MHz and ``tck`` at 25 MHz.
      - +418 ps (APB read path to ``prdata``)
      - +417 ps (the same path)
    * - layout stage reached (``make pnr``)
-     - detailed routing, not finished
+     - routed, ``syn/pnr_report.tcl`` passes
      - clock tree synthesis
-   * - instances (taps and hold buffers included), area
-     - 24,265, 3,011 µm² after global routing
-     - 29,513, 3,699 µm² after clock tree synthesis
+   * - cells, area at that stage
+     - 20,209, 2,848 µm² (``make pnr`` report)
+     - 29,513 instances, 3,699 µm² (taps and hold buffers included)
    * - worst setup slack at that stage
-     - +0.5 ps (reset recovery into ``lb_cmp``)
+     - +13.4 ps at WC, +367 ps at BC
      - −3.6 ps (APB read path to ``prdata``)
    * - worst hold slack at that stage
-     - +25 ps
+     - +58.9 ps at WC, +23.5 ps at BC
      - +0.6 ps
    * - router DRC violations, unrouted nets
+     - 0, 0
      - not measured
-     - not measured
+   * - cores, wall time
+     - 3 shared cores, 116 min
+     - 3 shared cores, 58 min to that stage
 
 The ``lb_field`` column is the second layout of that build, with the APB address
 registered one cycle ahead. The first layout, before that change, reached
 global routing at −9.1 ps on the APB read path. The ``lb_mfg`` layout ran
 before the final SDC and was resumed by hand from clock tree synthesis, so it
-is not a clean run. Both runs used 3 cores of a shared machine, and the first
-ones took 58 and 98 minutes to the stages named.
+is not a clean run, and it was not run again.
 
 Known issues
 ------------
@@ -1254,13 +1256,6 @@ Known issues
        a transition and 247 were launched but not propagated.
    * - weighted over uniform +3.90 points against 5
      - Missed after the same two programs (+3.50, then +3.90 points).
-   * - ``make pnr`` of ``lb_field`` not finished
-     - The second layout, with the registered APB address, reached detailed
-       routing. After global routing it had 24,265 instances, 3,011 µm², a
-       worst setup slack of +0.5 ps at the slow corner (reset recovery into
-       ``lb_cmp``) and +25 ps of hold. The first layout, before that change,
-       reached global routing at −9.1 ps on the APB read path. No routed
-       figures, DRC counts or unrouted-net counts exist yet.
    * - ``make pnr`` of ``lb_mfg`` not finished
      - The layout reached clock tree synthesis with a worst setup slack of
        −3.6 ps on the APB read path (``addr`` register of ``lb_acc``, clock
@@ -1269,7 +1264,7 @@ Known issues
        neighbours clocked at the root of the tree, so the insertion delay
        counts against every output port path.
    * - release 1.0 not declared
-     - The layouts are not finished and the JTAG bridge has two open cases in
+     - The ``lb_mfg`` layout is not finished and the JTAG bridge has two open cases in
        which an access can be performed or reported against the
        specification's rules after a ``clk``-domain reset (below).
    * - CI on two cores not measured

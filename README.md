@@ -136,7 +136,7 @@ but are reported apart and not counted.
 | deliberate test bugs (mutants) | 30 drawn: 25 killed, 3 proved equivalent by eqy, 2 waived | at most 2 waived | `make mutants` |
 | `lb_field` synthesis on ASAP7, 600 MHz, before placement | 19,919 cells, 2,727 µm², worst setup slack +418 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mfg` synthesis, same, with `tck` at 25 MHz | 24,007 cells, 3,340 µm², worst setup slack +417 ps at the slow corner | no negative slack | `make synth` |
-| `lb_field` layout on ASAP7, 600 MHz, slow and fast corners | second attempt reached detailed routing; after global routing 24,265 instances, 3,011 µm², worst setup slack +0.5 ps, worst hold slack +25 ps; no routed figures yet | every net routed, no DRC violation, no negative slack | `make pnr` |
+| `lb_field` layout on ASAP7, 600 MHz, slow (WC) and fast (BC) corners | routed: 20,209 cells, 2,848 µm², every net routed, 0 router DRC violations, worst setup slack +13.4 ps (WC) and +367 ps (BC), worst hold slack +58.9 ps (WC) and +23.5 ps (BC); 116 min on 3 shared cores | every net routed, no DRC violation, no negative slack | `make pnr` |
 | `lb_mfg` layout, same, `tck` 25 MHz | after clock tree synthesis 29,513 instances, 3,699 µm², worst setup slack −3.6 ps (APB read path), hold +0.6 ps; not routed | as above | `make pnr` |
 | synthesized `lb_field`, POST on the CUT model against the reference model | 2 intervals, both signatures bit for bit, every CUT control in every cycle (1,076,251 cycles) | bit for bit | `make gls` |
 | synthesized `lb_field` started from X (Icarus) | every control output known from the reset on (3,000 cycles) | known | `make gls` |
@@ -162,11 +162,9 @@ the cause split of the undetected faults.
   the figures above come from a fixed 2,000-fault sample.
 - The X-source chains were not restitched, so chain 21 also carries 232 cells
   of the stimulation program table whose write logic is never observed.
-- Neither layout is finished. The second `lb_field` layout reached detailed
-  routing with +0.5 ps of setup slack after global routing, and the `lb_mfg`
-  layout reached clock tree synthesis at −3.6 ps on the APB read path. No
-  routed slack, DRC or unrouted-net figure exists, so release 1.0 is not
-  declared.
+- The `lb_mfg` layout is not finished. It reached clock tree synthesis at
+  −3.6 ps on the APB read path before the final SDC and was not run again, so
+  release 1.0 is not declared. `lb_field` is routed clean (above).
 - A JTAG access whose Update-DR is taken while the acknowledge of the previous
   access is still high can be performed after a `clk`-domain reset with a
   normal result, where the specification says RESULT 3 and not performed. The
