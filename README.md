@@ -140,7 +140,7 @@ but are reported apart and not counted.
 | `lb_mfg` layout, same, `tck` 25 MHz | after clock tree synthesis 29,513 instances, 3,699 µm², worst setup slack −3.6 ps (APB read path), hold +0.6 ps; not routed | as above | `make pnr` |
 | synthesized `lb_field`, POST on the CUT model against the reference model | 2 intervals, both signatures bit for bit, every CUT control in every cycle (1,076,251 cycles) | bit for bit | `make gls` |
 | synthesized `lb_field` started from X (Icarus) | every control output known from the reset on (3,000 cycles) | known | `make gls` |
-| `.ci/run` from a fresh clone, 8 cores shared with a layout run | 2,303 s (test 1,217 s, formal 396 s, mutants 638 s) | well inside two hours on two cores | `.ci/run` |
+| `.ci/run` from a fresh clone with an empty HOME, 8 cores shared with a layout run | 1,985 s, 90 passed, 0 failed (test 936 s, formal 398 s, mutants 607 s) | well inside two hours on two cores | `.ci/run` |
 
 ## Known issues
 
