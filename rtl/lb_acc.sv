@@ -1,11 +1,11 @@
 // Register file with an APB4 slave and, in the manufacturing build, a second
 // port for JTAG. Every APB access completes in its access phase, so read data
-// and error are combinational from the registers and an address that was
-// registered in the cycle before the access. A JTAG access is served in a
-// cycle with no APB access phase, chosen one cycle ahead from the APB setup
-// phase, and then goes through the same decode and rules. While a run is busy
-// only CTRL can be written, and a START write is taken only when lb_seq says
-// it can win.
+// and error are combinational from the registers and an address and one-hot
+// word select that were registered in the cycle before the access. A JTAG
+// access is served in a cycle with no APB access phase, chosen one cycle ahead
+// from the APB setup phase, and then goes through the same decode and rules.
+// While a run is busy only CTRL can be written, and a START write is taken
+// only when lb_seq says it can win.
 module lb_acc
   import lb_pkg::*;
 #(
@@ -201,135 +201,179 @@ module lb_acc
   assign plane_index    = addr[3:2];
   assign upper_word     = addr[2];
 
-  // Read view of the addressed register
+  // Read view. Every mapped word has an entry in read_words, and read_sel_q
+  // holds the one-hot match of the next access address, taken in the same
+  // cycle as addr_q. The read data is then an AND-OR of register bits with one
+  // flop per word, with no address decode after the clock edge. The flops have
+  // no reset for the same reason as addr_q.
+  localparam int unsigned READ_CTRL = 0;
+  localparam int unsigned READ_STATUS = 1;
+  localparam int unsigned READ_ID = 2;
+  localparam int unsigned READ_SHIFT = 3;
+  localparam int unsigned READ_WINDOW = 4;
+  localparam int unsigned READ_COUNT = 5;
+  localparam int unsigned READ_HOLD = 6;
+  localparam int unsigned READ_HOLD_EN = 7;
+  localparam int unsigned READ_SCHED01 = 8;
+  localparam int unsigned READ_SCHED23 = 9;
+  localparam int unsigned READ_EXIT = 10;
+  localparam int unsigned READ_GNT_TIMEOUT = 11;
+  localparam int unsigned READ_RETRY_DELAY = 12;
+  localparam int unsigned READ_TIMER_PRESCALE = 13;
+  localparam int unsigned READ_TIMER_PERIOD = 14;
+  localparam int unsigned READ_MODE = 15;
+  localparam int unsigned READ_COMP_MASK = 16;
+  localparam int unsigned READ_SEED = 17;  // two words per interval
+  localparam int unsigned READ_HOLD_SEED = READ_SEED + 2 * NUM_INTERVALS;
+  localparam int unsigned READ_XMASK = READ_HOLD_SEED + NUM_INTERVALS;
+  localparam int unsigned READ_WPLANE = READ_XMASK + NUM_INTERVALS;  // one word per plane
+  localparam int unsigned READ_GOLDEN = READ_WPLANE + WCODE_W * NUM_WSETS;
+  localparam int unsigned READ_SIG = READ_GOLDEN + 2 * NUM_INTERVALS;
+  localparam int unsigned NUM_READ = READ_SIG + 2 * NUM_INTERVALS;
+
+  localparam logic [READ_SEED-1:0][APB_ADDR_W-1:0] NAMED_ADDR = {
+    ADDR_COMP_MASK,
+    ADDR_MODE,
+    ADDR_TIMER_PERIOD,
+    ADDR_TIMER_PRESCALE,
+    ADDR_RETRY_DELAY,
+    ADDR_GNT_TIMEOUT,
+    ADDR_EXIT,
+    ADDR_SCHED23,
+    ADDR_SCHED01,
+    ADDR_HOLD_EN,
+    ADDR_HOLD,
+    ADDR_COUNT,
+    ADDR_WINDOW,
+    ADDR_SHIFT,
+    ADDR_ID,
+    ADDR_STATUS,
+    ADDR_CTRL
+  };
+
+  // Address of read word index. Table words lie at 4-byte steps from the
+  // region base; a weight set takes 16 bytes, of which the last word is free.
+  function automatic logic [APB_ADDR_W-1:0] read_address(int unsigned index);
+    if (index < READ_SEED) begin
+      return NAMED_ADDR[index];
+    end else if (index < READ_HOLD_SEED) begin
+      return {REGION_SEED, 6'd0} + APB_ADDR_W'(4 * (index - READ_SEED));
+    end else if (index < READ_XMASK) begin
+      return {REGION_HOLD_SEED, 5'd0} + APB_ADDR_W'(4 * (index - READ_HOLD_SEED));
+    end else if (index < READ_WPLANE) begin
+      return {REGION_XMASK, 5'd0} + APB_ADDR_W'(4 * (index - READ_XMASK));
+    end else if (index < READ_GOLDEN) begin
+      return {REGION_WPLANE, 6'd0} + APB_ADDR_W'(16 * ((index - READ_WPLANE) / WCODE_W))
+          + APB_ADDR_W'(4 * ((index - READ_WPLANE) % WCODE_W));
+    end else if (index < READ_SIG) begin
+      return {REGION_GOLDEN, 6'd0} + APB_ADDR_W'(4 * (index - READ_GOLDEN));
+    end else begin
+      return {REGION_SIG, 6'd0} + APB_ADDR_W'(4 * (index - READ_SIG));
+    end
+  endfunction
+
+  // MODE, COMP_MASK and the signatures exist in the manufacturing build only.
+  function automatic logic read_present(int unsigned index);
+    if (index == READ_MODE || index == READ_COMP_MASK || index >= READ_SIG) begin
+      return CFG.mfg;
+    end
+    return 1'b1;
+  endfunction
+
+  logic [NUM_READ-1:0]                 read_sel_next;
+  logic [NUM_READ-1:0]                 read_sel_q;
+  logic [NUM_READ-1:0][APB_DATA_W-1:0] read_words;
+
+  for (genvar index = 0; index < NUM_READ; index++) begin : g_read_sel
+    localparam logic [APB_ADDR_W-1:0] WORD_ADDR = read_address(index);
+    localparam logic WORD_PRESENT = read_present(index);
+    assign read_sel_next[index] = WORD_PRESENT && addr_next == WORD_ADDR;
+  end
+
+  always_ff @(posedge clk) begin
+    read_sel_q <= read_sel_next;
+  end
+
   always_comb begin
-    mapped    = 1'b0;
-    read_word = '0;
-    if (addr[1:0] == 2'b00) begin
-      unique case (addr)
-        ADDR_CTRL: begin
-          mapped                    = 1'b1;
-          read_word[CTRL_PERIOD_EN] = prog_q.period_enable;
-          read_word[CTRL_IRQ_EN]    = irq_enable_q;
-        end
-        ADDR_STATUS: begin
-          mapped           = 1'b1;
-          read_word[0]     = status.busy;
-          read_word[1]     = status.done;
-          read_word[2]     = status.pass;
-          read_word[3]     = status.fail;
-          read_word[4]     = status.aborted;
-          read_word[5]     = status.timeout;
-          read_word[6]     = status.lock;
-          read_word[7]     = status.missed_tick;
-          read_word[8]     = status.post_pending;
-          read_word[10:9]  = status.source;
-          read_word[15:12] = status.err;
-          read_word[23:16] = status.fail_map;
-        end
-        ADDR_ID: begin
-          mapped           = 1'b1;
-          read_word[31:16] = ID_MAGIC;
-          read_word[15:8]  = ID_VERSION;
-          read_word[0]     = CFG.mfg;
-        end
-        ADDR_SHIFT: begin
-          mapped           = 1'b1;
-          read_word[8:0]   = prog_q.shift_len;
-          read_word[20:16] = prog_q.shift_div;
-        end
-        ADDR_WINDOW: begin
-          mapped           = 1'b1;
-          read_word[7:0]   = prog_q.window;
-          read_word[9:8]   = prog_q.core_pulses;
-          read_word[11:10] = prog_q.half_pulses;
-          read_word[15:12] = prog_q.stagger;
-          read_word[19:16] = prog_q.se_lead;
-          read_word[23:20] = prog_q.se_trail;
-          read_word[27:24] = prog_q.se_settle;
-          read_word[31:28] = prog_q.so_release;
-        end
-        ADDR_COUNT: begin
-          mapped           = 1'b1;
-          read_word[15:0]  = prog_q.patterns;
-          read_word[19:16] = prog_q.intervals;
-        end
-        ADDR_HOLD: begin
-          mapped         = 1'b1;
-          read_word[3:0] = prog_q.hold_density;
-        end
-        ADDR_HOLD_EN: begin
-          mapped    = 1'b1;
-          read_word = prog_q.hold_enable;
-        end
-        ADDR_SCHED01: begin
-          mapped    = 1'b1;
-          read_word = {prog_q.run_length[1], prog_q.run_length[0]};
-        end
-        ADDR_SCHED23: begin
-          mapped    = 1'b1;
-          read_word = {prog_q.run_length[3], prog_q.run_length[2]};
-        end
-        ADDR_EXIT: begin
-          mapped          = 1'b1;
-          read_word[7:0]  = prog_q.rereset;
-          read_word[15:8] = prog_q.iso_hold;
-        end
-        ADDR_GNT_TIMEOUT: begin
-          mapped          = 1'b1;
-          read_word[23:0] = prog_q.grant_timeout;
-        end
-        ADDR_RETRY_DELAY: begin
-          mapped          = 1'b1;
-          read_word[23:0] = prog_q.retry_delay;
-        end
-        ADDR_TIMER_PRESCALE: begin
-          mapped          = 1'b1;
-          read_word[15:0] = prog_q.timer_prescale;
-        end
-        ADDR_TIMER_PERIOD: begin
-          mapped    = 1'b1;
-          read_word = prog_q.timer_period;
-        end
-        ADDR_MODE: begin
-          if (CFG.mfg) begin
-            mapped                     = 1'b1;
-            read_word[MODE_COMPRESSED] = prog_q.compressed;
-          end
-        end
-        ADDR_COMP_MASK: begin
-          if (CFG.mfg) begin
-            mapped    = 1'b1;
-            read_word = prog_q.compactor_mask;
-          end
-        end
-        default: begin
-          if (addr[11:6] == REGION_SEED) begin
-            mapped = 1'b1;
-            read_word = upper_word ? prog_q.seed[interval_index][63:32]
-                                   : prog_q.seed[interval_index][31:0];
-          end else if (addr[11:5] == REGION_HOLD_SEED) begin
-            mapped          = 1'b1;
-            read_word[15:0] = prog_q.hold_seed[addr[4:2]];
-          end else if (addr[11:5] == REGION_XMASK) begin
-            mapped    = 1'b1;
-            read_word = prog_q.x_mask[addr[4:2]];
-          end else if (addr[11:6] == REGION_WPLANE && plane_index != 2'd3) begin
-            mapped    = 1'b1;
-            read_word = prog_q.weight_plane[wset_index][plane_index];
-          end else if (addr[11:6] == REGION_GOLDEN) begin
-            mapped = 1'b1;
-            read_word = upper_word ? prog_q.golden[interval_index][63:32]
-                                   : prog_q.golden[interval_index][31:0];
-          end else if (CFG.mfg && addr[11:6] == REGION_SIG) begin
-            mapped = 1'b1;
-            read_word = upper_word ? signature[interval_index][63:32]
-                                   : signature[interval_index][31:0];
-          end
-        end
-      endcase
+    read_words = '0;
+
+    read_words[READ_CTRL][CTRL_PERIOD_EN]       = prog_q.period_enable;
+    read_words[READ_CTRL][CTRL_IRQ_EN]          = irq_enable_q;
+
+    read_words[READ_STATUS][0]                  = status.busy;
+    read_words[READ_STATUS][1]                  = status.done;
+    read_words[READ_STATUS][2]                  = status.pass;
+    read_words[READ_STATUS][3]                  = status.fail;
+    read_words[READ_STATUS][4]                  = status.aborted;
+    read_words[READ_STATUS][5]                  = status.timeout;
+    read_words[READ_STATUS][6]                  = status.lock;
+    read_words[READ_STATUS][7]                  = status.missed_tick;
+    read_words[READ_STATUS][8]                  = status.post_pending;
+    read_words[READ_STATUS][10:9]               = status.source;
+    read_words[READ_STATUS][15:12]              = status.err;
+    read_words[READ_STATUS][23:16]              = status.fail_map;
+
+    read_words[READ_ID][31:16]                  = ID_MAGIC;
+    read_words[READ_ID][15:8]                   = ID_VERSION;
+    read_words[READ_ID][0]                      = CFG.mfg;
+
+    read_words[READ_SHIFT][8:0]                 = prog_q.shift_len;
+    read_words[READ_SHIFT][20:16]               = prog_q.shift_div;
+
+    read_words[READ_WINDOW][7:0]                = prog_q.window;
+    read_words[READ_WINDOW][9:8]                = prog_q.core_pulses;
+    read_words[READ_WINDOW][11:10]              = prog_q.half_pulses;
+    read_words[READ_WINDOW][15:12]              = prog_q.stagger;
+    read_words[READ_WINDOW][19:16]              = prog_q.se_lead;
+    read_words[READ_WINDOW][23:20]              = prog_q.se_trail;
+    read_words[READ_WINDOW][27:24]              = prog_q.se_settle;
+    read_words[READ_WINDOW][31:28]              = prog_q.so_release;
+
+    read_words[READ_COUNT][15:0]                = prog_q.patterns;
+    read_words[READ_COUNT][19:16]               = prog_q.intervals;
+
+    read_words[READ_HOLD][3:0]                  = prog_q.hold_density;
+    read_words[READ_HOLD_EN]                    = prog_q.hold_enable;
+    read_words[READ_SCHED01]                    = {prog_q.run_length[1], prog_q.run_length[0]};
+    read_words[READ_SCHED23]                    = {prog_q.run_length[3], prog_q.run_length[2]};
+
+    read_words[READ_EXIT][7:0]                  = prog_q.rereset;
+    read_words[READ_EXIT][15:8]                 = prog_q.iso_hold;
+
+    read_words[READ_GNT_TIMEOUT][23:0]          = prog_q.grant_timeout;
+    read_words[READ_RETRY_DELAY][23:0]          = prog_q.retry_delay;
+    read_words[READ_TIMER_PRESCALE][15:0]       = prog_q.timer_prescale;
+    read_words[READ_TIMER_PERIOD]               = prog_q.timer_period;
+
+    read_words[READ_MODE][MODE_COMPRESSED]      = prog_q.compressed;
+    read_words[READ_COMP_MASK]                  = prog_q.compactor_mask;
+
+    for (int unsigned n = 0; n < NUM_INTERVALS; n++) begin
+      read_words[READ_SEED+2*n]             = prog_q.seed[n][31:0];
+      read_words[READ_SEED+2*n+1]           = prog_q.seed[n][63:32];
+      read_words[READ_HOLD_SEED+n][15:0]    = prog_q.hold_seed[n];
+      read_words[READ_XMASK+n]              = prog_q.x_mask[n];
+      read_words[READ_GOLDEN+2*n]           = prog_q.golden[n][31:0];
+      read_words[READ_GOLDEN+2*n+1]         = prog_q.golden[n][63:32];
+      read_words[READ_SIG+2*n]              = signature[n][31:0];
+      read_words[READ_SIG+2*n+1]            = signature[n][63:32];
+    end
+
+    for (int unsigned set = 0; set < NUM_WSETS; set++) begin
+      for (int unsigned plane = 0; plane < WCODE_W; plane++) begin
+        read_words[READ_WPLANE+WCODE_W*set+plane] = prog_q.weight_plane[set][plane];
+      end
     end
   end
+
+  always_comb begin
+    read_word = '0;
+    for (int unsigned index = 0; index < NUM_READ; index++) begin
+      read_word = read_word | (read_words[index] & {APB_DATA_W{read_sel_q[index]}});
+    end
+  end
+
+  assign mapped = |read_sel_q;
 
   // Byte strobes
   for (genvar byte_index = 0; byte_index < STRB_W; byte_index++) begin : g_strobe
