@@ -291,7 +291,7 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
        it rises. It is on whenever the fail lock or POST_PENDING is set,
        except in the release cycle of a passing run, which must be followed
        by DONE with PASS and the lock and POST_PENDING clear.
-     - ``lb_fv_iso``: ``lb_seq`` and ``lb_pwr`` as wired in ``lb_core``, with
+     - ``lb_fv_seq`` with ISOLATION set: ``lb_seq`` and ``lb_pwr`` as wired in ``lb_core``, with
        free PMU pins, APB and JTAG starts, and ``lb_occ`` strobes. The program
        is free and fixed: L 1 to 3, D 2 to 4, up to 2 intervals of 2
        patterns, RERESET, ISO_HOLD, GNT_TIMEOUT and RETRY_DELAY 0 to 3, timer
@@ -308,8 +308,8 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
        returns RESULT 2. A tick that is not taken sets MISSED_TICK.
        POST_PENDING clears only with DONE on a POST that was not aborted or
        timed out.
-     - ``lb_fv_seq``: the same pair and program as ``iso``. The periodic tick
-       and the POST start are read from ``u_seq``.
+     - ``lb_fv_seq`` with ISOLATION clear: the same pair and program as
+       ``iso``. The periodic tick and the POST start are read from ``u_seq``.
    * - ``occ``
      - At the CUT pins (the ``lb_occ`` strobes through the output flops of
        ``lb_pwr``): the half enable only in a cycle with ``half_phase`` high,

@@ -5,8 +5,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS --top lb_fv_iso lb_pkg.sv lb_sync.sv lb_seq_timer.sv lb_seq_check.sv lb_seq_sched.sv lb_seq.sv lb_pwr.sv lb_fv_iso.sv
-prep -top lb_fv_iso
+read_slang -D SYNTHESIS -G ISOLATION=1 --top lb_fv_seq lb_pkg.sv lb_sync.sv lb_seq_timer.sv lb_seq_check.sv lb_seq_sched.sv lb_seq.sv lb_pwr.sv lb_fv_seq.sv
+prep -top lb_fv_seq
 
 [files]
 ../../rtl/lb_pkg.sv
@@ -16,4 +16,4 @@ prep -top lb_fv_iso
 ../../rtl/lb_seq_sched.sv
 ../../rtl/lb_seq.sv
 ../../rtl/lb_pwr.sv
-lb_fv_iso.sv
+lb_fv_seq.sv

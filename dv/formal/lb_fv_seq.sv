@@ -1,7 +1,10 @@
-// Start arbitration of lb_seq, with lb_pwr, a free program and free PMU
+// lb_seq and lb_pwr as wired in lb_core, with a free program and free PMU.
+// ISOLATION selects the isolation checks or the start arbitration checks.
 module lb_fv_seq
   import lb_pkg::*;
-(
+#(
+    parameter bit ISOLATION = 1'b0
+) (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  pmu_gnt,
@@ -38,27 +41,27 @@ module lb_fv_seq
   };
 
   // Program, free and fixed for the whole trace
-  logic [     LEN_W-1:0] shift_len;
-  logic [     DIV_W-1:0] shift_div;
-  logic [  WINDOW_W-1:0] window;
-  logic [   PULSE_W-1:0] core_pulses;
-  logic [   PULSE_W-1:0] half_pulses;
-  logic [    DEAD_W-1:0] stagger;
-  logic [    DEAD_W-1:0] se_lead;
-  logic [    DEAD_W-1:0] se_trail;
-  logic [    DEAD_W-1:0] se_settle;
-  logic [    DEAD_W-1:0] so_release;
-  logic [ PATTERN_W-1:0] patterns;
-  logic [           3:0] intervals;
-  logic [    EXIT_W-1:0] rereset;
-  logic [    EXIT_W-1:0] iso_hold;
-  logic [ TIMEOUT_W-1:0] grant_timeout;
-  logic [ TIMEOUT_W-1:0] retry_delay;
-  logic [PRESCALE_W-1:0] timer_prescale;
-  logic [  PERIOD_W-1:0] timer_period;
-  logic                  period_enable;
-  logic [  NUM_WSETS-1:0][RUN_LEN_W-1:0] run_length;
-  lb_prog_t              prog;
+  logic     [     LEN_W-1:0]                shift_len;
+  logic     [     DIV_W-1:0]                shift_div;
+  logic     [  WINDOW_W-1:0]                window;
+  logic     [   PULSE_W-1:0]                core_pulses;
+  logic     [   PULSE_W-1:0]                half_pulses;
+  logic     [    DEAD_W-1:0]                stagger;
+  logic     [    DEAD_W-1:0]                se_lead;
+  logic     [    DEAD_W-1:0]                se_trail;
+  logic     [    DEAD_W-1:0]                se_settle;
+  logic     [    DEAD_W-1:0]                so_release;
+  logic     [ PATTERN_W-1:0]                patterns;
+  logic     [           3:0]                intervals;
+  logic     [    EXIT_W-1:0]                rereset;
+  logic     [    EXIT_W-1:0]                iso_hold;
+  logic     [ TIMEOUT_W-1:0]                grant_timeout;
+  logic     [ TIMEOUT_W-1:0]                retry_delay;
+  logic     [PRESCALE_W-1:0]                timer_prescale;
+  logic     [  PERIOD_W-1:0]                timer_period;
+  logic                                     period_enable;
+  logic     [ NUM_WSETS-1:0][RUN_LEN_W-1:0] run_length;
+  lb_prog_t                                 prog;
 
   always_ff @(posedge clk) begin
     shift_len      <= shift_len;
@@ -252,65 +255,169 @@ module lb_fv_seq
     if (sig_valid) assume (signatures < intervals);
   end
 
-  // Starts as the start source rules give them
-  logic tick;
-  logic take_post;
-  logic take_jtag;
-  logic take_apb;
-  logic take_timer;
-  logic jtag_refused;
-  logic take_jtag_q;
-  logic take_apb_q;
-  logic take_timer_q;
-  logic take_post_q;
-  logic tick_lost_q;
-  logic pending_last;
+  if (ISOLATION) begin : g_isolation
+    // Reference synchronizers and arming, from the power window rules
+    logic gnt_seen_1;
+    logic gnt_seen;
+    logic abort_seen_1;
+    logic abort_seen;
+    logic [WAIT_W-1:0] request_cycles;
+    logic armed_q;
+    logic armed;
+    logic withdrawn;
+    logic grant_in_time;
+    logic take_grant;
 
-  assign tick         = u_seq.timer_start;
-  assign take_post    = u_seq.post_start;
-  assign take_jtag    = jtag_start && !busy;
-  assign take_apb     = apb_start && !busy && !jtag_start;
-  assign take_timer   = tick && !busy && !jtag_start && !apb_start;
-  assign jtag_refused = jtag_start && !jtag_start_ok;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      take_jtag_q  <= 1'b0;
-      take_apb_q   <= 1'b0;
-      take_timer_q <= 1'b0;
-      take_post_q  <= 1'b0;
-      tick_lost_q  <= 1'b0;
-      pending_last <= CFG.post_enable;
-    end else begin
-      take_jtag_q  <= take_jtag;
-      take_apb_q   <= take_apb;
-      take_timer_q <= take_timer;
-      take_post_q  <= take_post;
-      tick_lost_q  <= tick && !take_timer;
-      pending_last <= status.post_pending;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        gnt_seen_1   <= 1'b0;
+        gnt_seen     <= 1'b0;
+        abort_seen_1 <= 1'b0;
+        abort_seen   <= 1'b0;
+      end else begin
+        gnt_seen_1   <= pmu_gnt;
+        gnt_seen     <= gnt_seen_1;
+        abort_seen_1 <= pmu_abort;
+        abort_seen   <= abort_seen_1;
+      end
     end
-  end
 
-  always_comb begin
-    if (started && rst_n) begin
-      // Only an idle block takes a start, POST only while pending, and one source at a time
-      assert (apb_start_ok == (!busy && !jtag_start));
-      assert (jtag_start_ok == !busy);
-      assert (!take_post || (status.post_pending && busy));
-      assert (!u_seq.accept || take_post || take_jtag || take_apb || take_timer);
-      assert (($countones({take_post, take_jtag, take_apb, take_timer})) <= 1);
+    assign armed = armed_q && pmu_req;
+    assign grant_in_time = (grant_timeout == '0) || (TIMEOUT_W'(request_cycles) < grant_timeout);
+    assign take_grant = pmu_req && !armed && !withdrawn && gnt_seen && !abort_seen && grant_in_time;
 
-      // The source taken is the run that starts
-      assert (!take_post_q || (busy && (status.source == SRC_POST) && !status.done));
-      assert (!take_jtag_q || (busy && (status.source == SRC_JTAG) && !status.done));
-      assert (!take_apb_q || (busy && (status.source == SRC_APB) && !status.done));
-      assert (!take_timer_q || (busy && (status.source == SRC_TIMER) && !status.done));
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        request_cycles <= '0;
+        armed_q        <= 1'b0;
+        withdrawn      <= 1'b0;
+      end else begin
+        if (!pmu_req) begin
+          request_cycles <= '0;
+        end else if (request_cycles != '1) begin
+          request_cycles <= request_cycles + 1'b1;
+        end
+        if (take_grant) begin
+          armed_q <= 1'b1;
+        end else if (!pmu_req) begin
+          armed_q <= 1'b0;
+        end
+        if (!pmu_req) begin
+          withdrawn <= 1'b0;
+        end else if (!armed && abort_seen) begin
+          withdrawn <= 1'b1;
+        end
+      end
+    end
 
-      // A refused start is never lost without a trace
-      assert (!tick_lost_q || status.missed_tick);
-      assert (!jtag_refused || busy);
-      assert (!pending_last || status.post_pending || (status.done && (status.source == SRC_POST)
-          && !status.aborted && !status.timeout));
+    // Isolation from the grant until the re-reset starts, during it, and for
+    // ISO_HOLD cycles after the CUT reset rises
+    logic run_isolated;
+    logic run_seen;
+    logic reset_last;
+    logic [HOLD_COUNT_W-1:0] release_count;
+    logic lock_open_q;
+    logic post_open_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        run_isolated  <= 1'b0;
+        run_seen      <= 1'b0;
+        reset_last    <= 1'b0;
+        release_count <= '1;
+        lock_open_q   <= 1'b0;
+        post_open_q   <= 1'b0;
+      end else begin
+        if (take_grant) begin
+          run_isolated <= 1'b1;
+          run_seen     <= 1'b0;
+        end else if (run_isolated && run_seen && !cut_rst_n && !cut_test_mode) begin
+          run_isolated <= 1'b0;
+        end else if (run_isolated && (cut_test_mode || (armed && (abort_seen || !gnt_seen)))) begin
+          run_seen <= 1'b1;
+        end
+        reset_last <= cut_rst_n;
+        if (cut_rst_n && !reset_last) begin
+          release_count <= HOLD_COUNT_W'(1);
+        end else if (cut_rst_n && (release_count != '1)) begin
+          release_count <= release_count + 1'b1;
+        end
+        lock_open_q <= status.lock && !iso_active;
+        post_open_q <= status.post_pending && !iso_active;
+      end
+    end
+
+    always_comb begin
+      if (started && rst_n) begin
+        assert (!run_isolated || iso_active);
+        assert (cut_rst_n || iso_active);
+        assert (!cut_rst_n || reset_last || iso_active);
+        assert (!(cut_rst_n && reset_last) || (EXIT_W'(release_count) >= iso_hold) || iso_active);
+        assert (!post_open_q || (status.done && !status.post_pending));
+        assert (!lock_open_q || (status.done && status.pass && !status.lock));
+      end
+    end
+  end else begin : g_arbitration
+    // Starts as the start source rules give them
+    logic tick;
+    logic take_post;
+    logic take_jtag;
+    logic take_apb;
+    logic take_timer;
+    logic jtag_refused;
+    logic take_jtag_q;
+    logic take_apb_q;
+    logic take_timer_q;
+    logic take_post_q;
+    logic tick_lost_q;
+    logic pending_last;
+
+    assign tick         = u_seq.timer_start;
+    assign take_post    = u_seq.post_start;
+    assign take_jtag    = jtag_start && !busy;
+    assign take_apb     = apb_start && !busy && !jtag_start;
+    assign take_timer   = tick && !busy && !jtag_start && !apb_start;
+    assign jtag_refused = jtag_start && !jtag_start_ok;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        take_jtag_q  <= 1'b0;
+        take_apb_q   <= 1'b0;
+        take_timer_q <= 1'b0;
+        take_post_q  <= 1'b0;
+        tick_lost_q  <= 1'b0;
+        pending_last <= CFG.post_enable;
+      end else begin
+        take_jtag_q  <= take_jtag;
+        take_apb_q   <= take_apb;
+        take_timer_q <= take_timer;
+        take_post_q  <= take_post;
+        tick_lost_q  <= tick && !take_timer;
+        pending_last <= status.post_pending;
+      end
+    end
+
+    always_comb begin
+      if (started && rst_n) begin
+        // Only an idle block takes a start, POST only while pending, and one source at a time
+        assert (apb_start_ok == (!busy && !jtag_start));
+        assert (jtag_start_ok == !busy);
+        assert (!take_post || (status.post_pending && busy));
+        assert (!u_seq.accept || take_post || take_jtag || take_apb || take_timer);
+        assert (($countones({take_post, take_jtag, take_apb, take_timer})) <= 1);
+
+        // The source taken is the run that starts
+        assert (!take_post_q || (busy && (status.source == SRC_POST) && !status.done));
+        assert (!take_jtag_q || (busy && (status.source == SRC_JTAG) && !status.done));
+        assert (!take_apb_q || (busy && (status.source == SRC_APB) && !status.done));
+        assert (!take_timer_q || (busy && (status.source == SRC_TIMER) && !status.done));
+
+        // A refused start is never lost without a trace
+        assert (!tick_lost_q || status.missed_tick);
+        assert (!jtag_refused || busy);
+        assert (!pending_last || status.post_pending || (status.done && (status.source == SRC_POST)
+            && !status.aborted && !status.timeout));
+      end
     end
   end
 
