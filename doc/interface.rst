@@ -50,7 +50,7 @@ parameters.
    * - ``irq``
      - out
      - 1
-     - ``STATUS.DONE`` and ``CTRL.IRQ_EN``
+     - interrupt, high while ``STATUS.DONE`` and ``CTRL.IRQ_EN`` are both set
    * - ``pmu_req``
      - out
      - 1
@@ -105,160 +105,234 @@ Configuration
 -------------
 
 ``lb_cfg_t`` holds the static facts of one chip and the POST program.
+``lb_field`` takes ``LB_CFG_DEFAULT`` of ``lb_pkg`` unless the integrator
+passes another value, and ``lb_mfg`` takes the same with ``mfg`` set. A build
+given the other build's configuration stops (``lb_mfg`` at elaboration,
+``lb_field`` at the start of simulation).
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 22 52 26
 
    * - field
      - meaning
+     - ``LB_CFG_DEFAULT``
    * - ``mfg``
      - 1 in the manufacturing build, 0 in the field build
+     - 0
    * - ``post_enable``
      - run the POST program at every release of ``rst_n``
+     - 1
    * - ``chain_length[c]``
      - length of chain c, 1 to 256 cells
+     - 256 for every chain
    * - ``x_source_chains``
      - every chain that can capture an X over the longest capture (4 core pulses, then 4 half pulses)
+     - none
    * - ``stim_width``, ``stim_safe``
      - width of the stimulation bus (1 to 32) and its safe value
+     - 16, 0
    * - ``idcode``
      - JTAG IDCODE (manufacturing build)
+     - 0x1B157A01
    * - ``post``
      - reset values of every program register (``lb_prog_t``)
+     - ``LB_PROG_DEFAULT``, given with the registers below
 
 Registers
 ---------
 
 Registers are 32 bits wide at word addresses. Byte strobes are honoured on
-writes. Unlisted addresses, and bits not listed in a register, read as zero.
+writes. Bits not listed in a register read as zero. The last column gives the
+reset value with ``LB_CFG_DEFAULT``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 16 10 64
+   :widths: 12 14 8 46 20
 
    * - address
      - name
      - access
      - fields
+     - reset value
    * - 0x000
      - CTRL
      - RW
      - [0] START (write 1 to request a run, reads 0), [1] PERIOD_EN, [2] IRQ_EN
+     - 0x00000000
    * - 0x004
      - STATUS
      - RO, W1C
      - [0] BUSY, [1] DONE (W1C), [2] PASS, [3] FAIL, [4] ABORTED, [5] TIMEOUT,
        [6] LOCK, [7] MISSED_TICK (W1C), [8] POST_PENDING, [10:9] SOURCE,
        [15:12] ERR, [23:16] FAIL_MAP
+     - 0x00000101
    * - 0x008
      - ID
      - RO
      - [31:16] 0x4C42, [15:8] 0x01, [0] manufacturing build
+     - 0x4C420100 (0x4C420101 in ``lb_mfg``)
    * - 0x010
      - SHIFT
      - RW
      - [8:0] LEN (L), [20:16] DIV (D)
+     - 0x00040100
    * - 0x014
      - WINDOW
      - RW
      - [7:0] LENGTH (W), [9:8] CORE_PULSES (count minus one), [11:10] HALF_PULSES
        (count minus one), [15:12] STAGGER, [19:16] SE_LEAD, [23:20] SE_TRAIL,
        [27:24] SE_SETTLE, [31:28] SO_RELEASE
+     - 0x24444518
    * - 0x018
      - COUNT
      - RW
      - [15:0] PATTERNS (P, per interval), [19:16] INTERVALS (I)
+     - 0x00080200
    * - 0x01C
      - HOLD
      - RW
      - [3:0] DENSITY (d)
+     - 0x00000000
    * - 0x020
      - HOLD_EN
      - RW
      - [31:0] hold enable per chain
+     - 0xFFFFFFFF
    * - 0x024
      - SCHED01
      - RW
      - [15:0] RUN0, [31:16] RUN1
+     - 0x00000001
    * - 0x028
      - SCHED23
      - RW
      - [15:0] RUN2, [31:16] RUN3
+     - 0x00000000
    * - 0x02C
      - EXIT
      - RW
      - [7:0] RERESET, [15:8] ISO_HOLD
+     - 0x00001010
    * - 0x030
      - GNT_TIMEOUT
      - RW
      - [23:0] grant timeout in cycles, 0 waits for ever
+     - 0x00010000
    * - 0x034
      - RETRY_DELAY
      - RW
      - [23:0] POST retry delay in cycles
+     - 0x00010000
    * - 0x038
      - TIMER_PRESCALE
      - RW
      - [15:0] a timer tick every PRESCALE + 1 cycles
+     - 0x000003FF
    * - 0x03C
      - TIMER_PERIOD
      - RW
      - [31:0] ticks between periodic starts
+     - 0x000003E8
    * - 0x100 + 8k
      - SEED_LO[k]
      - RW
      - PRPG seed of interval k, bits [31:0] (k = 0..7)
+     - listed below
    * - 0x104 + 8k
      - SEED_HI[k]
      - RW
      - PRPG seed of interval k, bits [63:32]
+     - listed below
    * - 0x140 + 4k
      - HOLD_SEED[k]
      - RW
      - [15:0] hold LFSR seed of interval k
+     - listed below
    * - 0x160 + 4k
      - XMASK[k]
      - RW
      - [31:0] X mask of interval k, bit c set masks chain c
+     - 0x00000000
    * - 0x180 + 16s + 4b
      - WPLANE[s][b]
      - RW
      - bit b of the weight code of each chain in set s (s = 0..3, b = 0..2), bit c for chain c
+     - 0xFFFFFFFF for b = 1, else 0
+       (code 2 on every chain)
    * - 0x200 + 8k
      - GOLDEN_LO[k]
      - RW
      - golden signature of interval k, bits [31:0]
+     - 0x00000000
    * - 0x204 + 8k
      - GOLDEN_HI[k]
      - RW
      - golden signature of interval k, bits [63:32]
+     - 0x00000000
 
 Every RW register resets to its field of ``CFG.post``, so the reset state of
 the register file is the POST program. In CTRL, PERIOD_EN resets to
 ``CFG.post.period_enable`` and IRQ_EN to zero. STATUS resets to zero, except that BUSY
-and POST_PENDING reset to ``CFG.post_enable``.
+and POST_PENDING reset to ``CFG.post_enable``. The seeds of ``LB_PROG_DEFAULT``
+are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - k
+     - SEED_HI[k], SEED_LO[k]
+     - HOLD_SEED[k]
+   * - 0
+     - 0x5A3C96E1, 0x0F7BD248
+     - 0xC65B
+   * - 1
+     - 0x73C92E0B, 0x94F16AD5
+     - 0x3A8D
+   * - 2
+     - 0x1E84B7A3, 0x5C6DF092
+     - 0x71F4
+   * - 3
+     - 0xA5F03D69, 0xE812C74B
+     - 0xE0C9
+   * - 4
+     - 0x6B90C4E2, 0x7A1F35D8
+     - 0x2D6F
+   * - 5
+     - 0xD36A0F85, 0x1CB7294E
+     - 0xB5A2
+   * - 6
+     - 0x2C47E19A, 0x5B03D8F6
+     - 0x4C1B
+   * - 7
+     - 0x8F1D53C2, 0xA6B47E09
+     - 0x9E37
 
 APB behaviour
 ~~~~~~~~~~~~~
 
-The slave has no wait states: ``pready`` is high in every access phase while
+The slave has no wait states. ``pready`` is high in every access phase while
 the ``clk`` domain is out of reset and low while it is in reset. ``pslverr`` is
 raised, and a write has no effect, for:
 
-- an access to an unmapped or unaligned address (read or write),
+- an access to an address that is not listed above, or not word aligned (read
+  or write). This includes the fourth word of each weight set
+  (0x18C + 16s), and a read returns zero,
 - a write to any register other than CTRL while BUSY is set (the register file
   is locked while a run is busy, reads are always allowed),
-- a write to CTRL with START set while BUSY is set, or in a cycle in which a
-  higher start source (POST) is pending. The other CTRL bits are not written
-  either.
+- a write to CTRL with START set while BUSY is set, POST pending included. The
+  other CTRL bits are not written either.
 
-A CTRL write with START clear is accepted while busy, so that software can
-change PERIOD_EN and IRQ_EN at any time. A write to STATUS clears the W1C bits
-written with 1 (DONE, MISSED_TICK) and is refused while BUSY is set. A W1C
-write is refused while BUSY is set, and DONE is set only as BUSY clears, so a
-set and a clear of DONE never meet in one cycle. Writes to ID have no
-effect. ``prdata`` is zero outside a read access phase.
+START counts only when ``pstrb[0]`` is set. A CTRL write with START clear is
+accepted while busy, so that software can change PERIOD_EN and IRQ_EN at any
+time. A write to STATUS clears the W1C bits written with 1 (DONE, MISSED_TICK)
+and is refused while BUSY is set. DONE is set only at the end of a run, in a
+cycle in which BUSY is still set, and MISSED_TICK only while BUSY is set or in
+the cycle of an accepted APB or JTAG start. A clear needs an accepted STATUS
+write, so a set and a clear of either bit never meet in one cycle. Writes to ID, and in
+the manufacturing build to SIG_LO and SIG_HI, are accepted and have no effect
+while BUSY is clear. ``prdata`` is zero outside a read access phase.
 
 Run control
 -----------
@@ -607,12 +681,24 @@ POST retry
 A POST that is aborted or times out stays pending with the CUT held in reset
 (``cut_req.rst_n`` low and isolation on after the abort sequence), and is
 started again, with its configuration check, RETRY_DELAY cycles after its
-DONE. BUSY stays set in that time. When ``CFG.post_enable`` is clear, the CUT
-is released at reset release with the exit timing: ``cut_req.rst_n`` rises
-RERESET cycles after the first cycle in which the internal reset (``rst_n``
-after its two-flop synchronizer) is released, and isolation turns off ISO_HOLD
-cycles later. A periodic run that is
-aborted or times out is not retried until the next periodic start.
+DONE. BUSY stays set in that time. A periodic run that is aborted or times
+out is not retried until the next periodic start.
+
+When ``CFG.post_enable`` is clear, the CUT is released at reset release with
+the exit timing. ``cut_req.rst_n`` rises RERESET cycles after the first cycle
+in which the internal reset (``rst_n`` after its two-flop synchronizer) is
+released, and isolation turns off ISO_HOLD cycles later. A POST that the
+configuration check refuses is followed by the same release, with isolation
+kept on by the fail lock. BUSY is clear during either release, so software can
+meet it in two ways:
+
+- RERESET and ISO_HOLD are read in every cycle of the release. A write of EXIT
+  moves the end of the phase in progress to the new count, or to the cycle
+  after the write when the new count has already passed.
+- A run whose configuration check passes before the release ends takes it
+  over. A CUT still in reset stays in reset until cycle 0 of the run, and
+  isolation stays on into the run. If the run ends before its grant is taken,
+  the phase that it interrupted starts again from its first cycle.
 
 Fail lock
 ~~~~~~~~~
@@ -640,9 +726,9 @@ Constants
 ---------
 
 ``lb_const_pkg`` is generated with its checker (``make const``) and holds
-PRPG_POLY, MISR_POLY, HOLD_POLY, PRPG_TAPS and HOLD_TAPS. Each polynomial is
-stored without its leading term (bit i is the coefficient of x^i) and is
-checked for primitivity with galois.
+PRPG_POLY, MISR_POLY, HOLD_POLY, RING_POLY, PRPG_TAPS, HOLD_TAPS and
+DECOMP_TAPS. Each polynomial is stored without its leading term (bit i is the
+coefficient of x^i) and is checked for primitivity with galois.
 
 Manufacturing build
 -------------------
@@ -678,6 +764,7 @@ Added ports
      - out
      - 1
      - JTAG data out and its output enable, both changing on the falling edge of ``tck``
+       (``tdo_en`` is high while the TAP is in Shift-IR or Shift-DR)
    * - ``chan_in``
      - in
      - 4
@@ -696,32 +783,37 @@ Added registers
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 16 10 64
+   :widths: 12 14 8 46 20
 
    * - address
      - name
      - access
      - fields
+     - reset value
    * - 0x040
      - MODE
      - RW
-     - [0] COMPRESSED (reset value ``CFG.post.compressed``)
+     - [0] COMPRESSED
+     - ``CFG.post.compressed`` (0x00000000)
    * - 0x044
      - COMP_MASK
      - RW
      - [31:0] compactor mask, bit c set removes chain c from the compactor
-       (reset value ``CFG.post.compactor_mask``)
+     - ``CFG.post.compactor_mask`` (0x00000000)
    * - 0x300 + 8k
      - SIG_LO[k]
      - RO
-     - signature of interval k from the last weighted run, bits [31:0]
+     - signature of interval k in the last run, bits [31:0] (zero if that run compared no signature k)
+     - 0x00000000
    * - 0x304 + 8k
      - SIG_HI[k]
      - RO
      - bits [63:32] of the same
+     - 0x00000000
 
-Each SIG[k] is written when the signature of interval k is compared, and
-cleared when BUSY rises. MODE and COMP_MASK are locked while BUSY is set
+Each SIG[k] is written when the signature of interval k is compared. All of
+them are cleared at the end of the first cycle in which BUSY is set, so they
+read zero from the second. MODE and COMP_MASK are locked while BUSY is set
 like every program register. In the field build these addresses are unmapped.
 
 TAP
@@ -864,9 +956,9 @@ length is
   T = T_entry + N·((L + P_INIT)·D + W) + (L + P_INIT)·D + T_exit
 
 Compressed mode needs D ≥ 3, and the configuration check refuses it with
-D = 2 (MODE, code 11). The unmasked-X check applies the compactor mask: a chain
-in ``CFG.x_source_chains`` that is clear in COMP_MASK is refused with
-UNMASKED_X.
+D = 2 (MODE, code 11). The unmasked-X check uses COMP_MASK alone in place of the
+X masks, so a chain in ``CFG.x_source_chains`` that is clear in COMP_MASK is
+refused with UNMASKED_X. The zero-seed check still applies.
 
 Periods of a load are numbered j = 0 .. P_INIT + L − 1 from the load's first
 cycle T0, and period j starts in Tj = T0 + j·D. Periods j ≥ P_INIT are the
@@ -889,8 +981,7 @@ The chain inputs follow the decompressor on every shift of every load, the
 final unload included, so a tester drives zero channel data there if it wants
 zeros shifted in. The MISR neither absorbs nor clears in compressed mode, no
 interval signature is produced, and a completed compressed run never clears
-the fail lock. The unmasked-X check of a compressed run uses COMP_MASK alone,
-and the zero-seed check still applies.
+the fail lock.
 
 The compactor XORs the chain-output register, masked by COMP_MASK and by the
 chain lengths, into four channels (chain c into channel c mod 4), and
