@@ -23,9 +23,11 @@ ports of ``lb_core`` off and ``lb_mfg`` brings them out.
    * - lb_acc
      - APB4 slave and register file. The program registers reset to ``CFG.post``.
    * - lb_seq
-     - start arbitration, periodic timer, configuration check, pattern and
-       interval counters, weight schedule, the pattern descriptor, golden
-       compare, status, fail lock and POST retry
+     - start arbitration, golden compare, status, fail lock and POST retry,
+       with three submodules: the periodic timer (``lb_seq_timer``), the
+       configuration check (``lb_seq_check``, a three-stage pipeline on the
+       program registers) and the pattern and interval counters with the
+       weight schedule and the pattern descriptor (``lb_seq_sched``)
    * - lb_pwr
      - PMU synchronizers, request and grant, timeout, kill path, the CUT control
        output flops (test mode, scan enable, clock enables, reset), isolation
@@ -40,7 +42,7 @@ ports of ``lb_core`` off and ``lb_mfg`` brings them out.
    * - lb_cmp
      - chain-output register, length and X masks, MISR, interval signatures
 
-The manufacturing parts belong to the access unit:
+The manufacturing build adds four modules:
 
 .. list-table::
    :header-rows: 1
@@ -59,8 +61,8 @@ The manufacturing parts belong to the access unit:
      - 32-bit ring fed by the four channel inputs and its phase shifter to the
        chain inputs
    * - lb_compact
-     - chain-output samples through the compactor mask into four registered
-       channel outputs
+     - XOR of the samples that ``lb_cmp`` has masked with COMP_MASK into four
+       registered channel outputs
 
 Wrappers: ``lb_sync`` (two-flop synchronizer), ``lb_rst_sync`` (asynchronous
 assert, synchronous release), ``lb_iso_cell`` (output clamp) and
@@ -78,9 +80,11 @@ two flops. The tests listed with a ``_meta`` suffix run with it on.
 Timing strobes
 --------------
 
-``lb_occ`` works one cycle ahead of the ports. Each of its outputs is a flop,
-and a strobe high in cycle t makes its consumer's flop change at edge t+1, so
-the effect is seen in cycle t+1. Cycle numbers below are those of the
+``lb_occ`` works one cycle ahead of the ports. Each of its outputs is a flop
+gated by ``kill``, which clears every strobe while the kill lasts, from the
+cycle in which it reaches the CUT controls, so that ``lb_cmp`` never samples a CUT in reset. A
+strobe high in cycle t makes its consumer's flop change at edge t+1, so the
+effect is seen in cycle t+1. Cycle numbers below are those of the
 interface specification (cycle 0 is the first test-mode cycle, T0(p) is the
 first cycle of load p and Ts = T0(p) + s·D is the first cycle of shift period
 s).
@@ -149,9 +153,10 @@ Signature compare
 ``lb_cmp`` absorbs each sample in the cycle after ``shift_load`` and raises
 ``sig_valid`` for one cycle after the last sample of an unload marked
 ``unload_last``. ``lb_seq`` compares the signature with the golden value of
-that interval, preselected at ``prep``, and records the result in the next
-cycle. The final interval is therefore recorded by cycle X0, well before the
-isolation decision in cycle X0 + RERESET + ISO_HOLD − 1.
+that interval, which a register selects ahead from the count of signatures
+already compared, and records the result in the next cycle. The final
+interval is therefore recorded by cycle X0, well before the isolation decision
+in cycle X0 + RERESET + ISO_HOLD − 1.
 
 ``keep_isolation`` from ``lb_seq`` tells ``lb_pwr`` whether isolation must stay
 on at the end of the current power window: it is the fail lock, except that a
@@ -180,11 +185,12 @@ Compressed mode
 ---------------
 
 In compressed mode ``lb_occ`` starts every load with P_INIT = 8 fill periods
-with no shift edge, and raises ``chan_strobe`` in place of ``advance`` in every
-period. ``lb_decomp`` clears its ring at ``prep`` and steps it at each strobe,
-and ``lb_hold`` takes its phase-shifter output instead of the weighted bits,
-with no holding. ``lb_cmp`` exports each length-masked sample to
-``lb_compact`` and keeps its MISR still. The PRPG and hold LFSR keep stepping,
+with no shift edge, and raises ``chan_strobe`` in every period, in the cycle
+that holds ``advance`` in a shift period. ``lb_decomp`` clears its ring at
+``prep`` and steps it at each strobe, and ``lb_hold`` takes its phase-shifter
+output instead of the weighted bits, with no holding. ``lb_cmp`` exports each
+sample to ``lb_compact``, masked by the chain lengths and by COMP_MASK in
+place of the X mask, and keeps its MISR still. The PRPG and hold LFSR keep stepping,
 which costs a little power but keeps the weighted pipeline unchanged.
 
 Register access from JTAG
