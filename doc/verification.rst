@@ -181,9 +181,33 @@ seeds.
    * - ``cut``
      - CUT model stitching and chain lengths, captures in each domain, the
        toggle counter, and the X reach in Icarus
-   * - ``occ``, ``stim``, ``cmp``, ``acc``, ``seq``, ``pwr``, ``tap``, ``decomp``
-     - unit testbenches, each against its own model, in weighted and
-       compressed mode
+   * - ``occ``
+     - ``lb_occ`` on random legal programs against a cycle model of the
+       timing, in both modes
+   * - ``stim``
+     - ``lb_prpg`` and ``lb_hold`` against a model of the stimulus rules in
+       both modes, with the rate of ones of every weight code and of holding
+       at densities 0 and 15 measured
+   * - ``cmp``
+     - ``lb_cmp`` on random unloads against a MISR model, and the masked
+       samples it gives the compactor, then its Yosys netlist in Icarus with
+       X on every masked sample
+   * - ``acc``
+     - ``lb_acc`` against a register model, with the default configuration, a
+       POST program that differs in every field, and that program in the
+       manufacturing build
+   * - ``seq``
+     - ``lb_seq`` in a POST, a manufacturing and a failing-POST build side by
+       side
+   * - ``pwr``
+     - ``lb_pwr`` against a cycle model of the power window, on three seeds
+   * - ``tap``
+     - the TAP and bridge with ``lb_acc`` and a stand-in for ``lb_seq``,
+       ``tck`` asynchronous to ``clk``
+   * - ``decomp``
+     - compressed scan through ``lb_occ``, ``lb_decomp``, ``lb_hold``,
+       ``lb_cmp`` and ``lb_compact``, three chips with different chain
+       lengths side by side
    * - ``post_default``
      - the full POST at reset release, 4,096 patterns, every signature, PASS,
        and the run length
@@ -205,6 +229,11 @@ seeds.
      - the abort bound over every window cycle and both phases, abort before
        the grant, stale grants, timeouts, the fail lock through an abort, POST
        retry, start collisions, resets in every phase of a run
+   * - ``start_collisions_post``, ``reset_cases_post``
+     - the same on the build with POST at reset release: the POST start
+       against the other sources, and resets during a pending POST
+   * - ``lock_cases_refused``
+     - the fail lock on a build whose POST program the check refuses
    * - ``xcheck``
      - no X reaches the MISR in 4-state simulation
    * - ``netlist_sig_default``, ``netlist_sig_mixed``, ``xreach``
@@ -788,9 +817,10 @@ wall-clock time-out is no kill.
 
 The tool finds a row by its old text, taking the occurrence nearest to the
 recorded line, so that an edit elsewhere in the file moves the row instead of
-dropping it. Where the old text occurs more than once in the file (``mapped =
-1'b1;`` in ``lb_acc``), the row is expected to have moved as far as the nearest
-row of that file whose old text is unique. A row whose old text is gone fails the run with a message, and
+dropping it. Where the old text occurs more than once in the file (as
+``mapped = 1'b1;`` did in the former read decode of ``lb_acc``), the row is
+expected to have moved as far as the nearest row of that file whose old text
+is unique. A row whose old text is gone fails the run with a message, and
 the next ``make mutants-draw`` removes it. The draw removes only rows that are
 gone or do not build, and then adds rows up to 30. A new row must pass the
 ``-Wall`` lint of ``make lint``, because some unit tests build with ``-Wall``.
@@ -851,6 +881,12 @@ formatter had realigned that line of ``lb_acc`` when a neighbouring
 declaration changed. The tool now compares old text with runs of white space
 folded, and m07 is killed by ``acc`` (run alone with
 ``scripts/mutants.py run m07``).
+
+That run predates the registered one-hot word select of the ``lb_acc`` read
+view, which removed the old text of five rows (m15, m24, m26, m28 and m31, all
+in the former read decode). ``make mutants`` reports those rows as gone and
+fails until ``make mutants-draw`` removes them and draws five new ones. Neither
+has been run on the current tree.
 
 Code coverage
 -------------
@@ -991,11 +1027,16 @@ Four holes remain in that data, each of which needs a new test:
   the POST run with a short abort pulse, so that request, grant and abort are
   all low before the isolation hold count expires while the retry keeps POST
   pending, and check the CUT reset and the isolation against the specification.
-- ``lb_acc`` line 207, the ``else`` arm: an APB read at an address that is not
-  word aligned (``addr[1:0]`` not zero), checked against the response that the
-  specification gives for an unmapped address.
-- ``lb_acc`` lines 294 and 300, the ``else`` arms: APB reads of the MODE and
-  compactor mask addresses in the field build, checked the same way.
+- ``lb_acc``, three ``else`` arms of its former read decode: an APB read at an
+  address that is not word aligned, and APB reads of MODE and COMP_MASK in the
+  field build, each to be checked against the response that the specification
+  gives for an unmapped address.
+
+These figures predate the registered one-hot word select that now forms the
+``lb_acc`` read view. That change removed the decode with the three ``else``
+arms, and ``make coverage`` has not been run on it, so the ``lb_acc`` row and
+the build totals are those of the former decode. The three reads above are
+still untested.
 
 Continuous integration
 ----------------------
@@ -1274,10 +1315,17 @@ Known issues
      - ``.ci/run`` was timed once on eight cores (see Continuous integration).
        A two-core machine was not available unloaded, so the fit inside two
        hours there is estimated, not measured.
-   * - four coverage holes
-     - ``lb_pwr`` lines 231 to 235, and three ``else`` arms in ``lb_acc`` at
-       lines 207, 294 and 300. Each needs a new test, described under code
-       coverage. The 90% target is met without them.
+   * - coverage holes and figures
+     - ``lb_pwr`` lines 231 to 235 need a new test, described under code
+       coverage, and so do the three ``lb_acc`` reads whose decode arms were
+       holes. The 90% target was met without them. The figures predate the
+       one-hot read view of ``lb_acc``, and ``make coverage`` has not been run
+       since.
+   * - five mutant rows gone
+     - The one-hot read view of ``lb_acc`` removed the old text of m15, m24,
+       m26, m28 and m31, so ``make mutants`` fails on them until
+       ``make mutants-draw`` replaces them. The mutant figures are those of the
+       run before that change.
    * - coverage data of ``fault_grade`` and of two ``pwr`` seeds
      - ``dv/fault/run.sh`` does not pass plusargs to its simulation, so
        ``fault_grade`` writes no data of its own and is waived. The ``pwr`` unit
