@@ -1067,9 +1067,9 @@ run took 2,303 s and ended with 88 passed and 2 failed. The CUT self-test
 (``cut``) reached its time-out of 600 s, which has since been raised to
 1,200 s (it took 532 s in an earlier run), and mutant m07 was reported gone
 because the formatter had realigned its line, which the tool now matches with
-white space folded (m07 is killed by ``acc``). A second full run on the final
-tree, with only the layout run beside it for most of the time, passed with 90
-passed and 0 failed in 1,985 s (``make test`` 936 s, ``make formal`` 398 s,
+white space folded (m07 is killed by ``acc``). A second full run on the tree
+before the one-hot read select of ``lb_acc``, with only the layout run beside
+it for most of the time, passed with 90 passed and 0 failed in 1,985 s (``make test`` 936 s, ``make formal`` 398 s,
 ``make mutants`` 607 s).
 
 .. list-table::

@@ -7,26 +7,49 @@ window that the PMU grants, with the stimulation outputs clamped to safe values
 from the grant until the CUT has been reset again.
 
 ```
-            APB4           PMU req/gnt/abort          JTAG (lb_mfg)   tester channels (lb_mfg)
-              |                  |                         |                  |
-        +-----v------+     +-----v------+            +-----v------+     +-----v------+
-        |  lb_acc    |<--->|  lb_seq    |            |  lb_tap    |     | lb_decomp  |
-        |  registers |     |  start,    |<-----------|  bridge    |     | lb_compact |
-        +-----+------+     |  check,    |            +------------+     +--^------+--+
-              |            |  schedule, |                                  |      |
-              | program    |  compare   |          +------------+          |      |
-              +----------->+-----+------+--------->|  lb_pwr    |--> pmu_req, isolation,
-                                 | pattern         |  kill path |    test mode, CUT reset
-                                 v descriptor      +-----^------+
-        +------------+     +------------+     +-----------+            +------------+
-        |  lb_occ    |---->|  lb_prpg   |---->|  lb_hold  |--> si[31:0] |  lb_cmp    |
-        |  timing    |     |  PRPG and  |     |  hold and |             |  masks and |<-- so[31:0]
-        |  strobes   |     |  weighting |     |  chain in |             |  MISR      |
-        +-----+------+     +------------+     +-----------+             +------------+
-              +--> scan enable, core and half-rate clock enables (through lb_pwr)
+          APB4                    JTAG (lb_mfg)
+            |                          |
+     +------v------+            +------v------+
+     |   lb_acc    |<-----------|   lb_tap    |
+     |  registers  |  register  |   bridge    |
+     +------+------+   access   +------^------+
+            | program                  | STATUS bits
+     +------v------+                   |
+     |   lb_seq    |-------------------+
+     |  starts,    |
+     |  check,     |   run, end  +-------------+
+     |  schedule,  |<----------->|   lb_pwr    |<-- pmu_gnt, pmu_abort
+     |  compare    |             |  PMU, kill  |--> pmu_req, iso_active, stim_out
+     +--^-------+--+             |  path, CUT  |--> test_mode, rst_n, se,
+        |       |                |  controls   |    clk_en_core, clk_en_half
+        |       | pattern        +------^------+
+        |       | descriptor            | scan enable and clock
+        |       |                       | enables, one cycle ahead
+        |       |                +------+------+
+        |       |                |   lb_occ    |
+        |       |                |  pattern    |
+        |       |                |  timing     |
+        |       |                +------+------+
+        |       |                       | strobes to every datapath unit
+        |  +----v--------+        +-----v-------+
+        |  |   lb_prpg   |------->|   lb_hold   |--> si[31:0], so_gate
+        |  |  PRPG and   |        |  holding,   |
+        |  |  weighting  |        |  chain in   |<-- lb_decomp <-- chan_in
+        |  +-------------+        +-------------+    (lb_mfg)
+        | signatures
+     +--+----------+
+     |   lb_cmp    |<-- so[31:0]
+     |  masks and  |
+     |  MISR       |--> lb_compact --> chan_out (lb_mfg)
+     +-------------+
 ```
 
+The program registers feed every unit. The pattern descriptor from `lb_seq`
+and the strobes from `lb_occ` reach `lb_prpg`, `lb_hold` and `lb_cmp` alike.
+
 ## Features
+
+Both builds:
 
 - 32 scan chains of up to 256 cells, with static per-chain lengths; unload
   samples beyond a chain's length are masked.
@@ -50,8 +73,26 @@ from the grant until the CUT has been reset again.
   that resets the CUT and isolates the stimulation outputs within 4 clock
   cycles of an abort.
 - POST at reset release with retry, periodic test from a timer, APB start.
-- Field build `lb_field` and manufacturing build `lb_mfg` from one
-  configuration struct (`lb_cfg_t`).
+- APB4 register file with a C header (`sw/lb_regs.h`). Both builds take one
+  configuration struct (`lb_cfg_t`), whose POST program is the reset state of
+  the registers.
+
+The manufacturing build `lb_mfg` adds:
+
+- A JTAG TAP, the IEEE 1149.1 state machine with a 4-bit instruction register
+  and codes of our own for IDCODE, REGACC, STATUS and BYPASS. `tck` runs at up
+  to 25 MHz and at most a tenth of the `clk` rate.
+- Register access over JTAG, one access per REGACC scan under the APB rules,
+  with a result code. It is served in a cycle without an APB access phase, and
+  a JTAG start ranks between POST and APB.
+- A STATUS data register that shows the run bits of one `clk` cycle.
+- Compressed scan from a tester. A 4-input linear decompressor (a 32-bit ring
+  and a phase shifter to the 32 chains, 8 fill periods per load) feeds the
+  chain inputs, and a 32-to-4 XOR compactor with a per-chain mask gives
+  registered channel outputs.
+- Readable interval signatures (SIG_LO and SIG_HI).
+
+The field build `lb_field` contains none of this logic.
 
 ## Documents
 
@@ -67,8 +108,9 @@ from the grant until the CUT has been reset again.
 
 The test command is `make test`. It runs every test of `dv/tests.list` (unit
 testbenches, the CUT model self-test, the top-level tests of both builds, the
-same PMU, reset and JTAG tests with the synchronizer model on, the netlist
-checks and the constant check) in parallel and ends with a line
+same PMU, reset and JTAG tests with the synchronizer model on, the X check in
+four-state simulation, the netlist checks, the fault grader's check and the
+constant check) in parallel and ends with a line
 `N passed, N failed`. A test passes when it exits with status zero and prints a
 `PASS` line. A missing file, a crash or a time-out is a failure.
 
@@ -129,18 +171,18 @@ but are reported apart and not counted.
 | weighted over uniform stuck-at, same sample | +3.90 points (+2.7 to +5.1) | at least 5, missed | `make faults` |
 | stuck-at cost of holding at d = 12, 4,096 POST patterns, same sample | +0.20 points (−0.56 to +0.96) | at most 2 | `make faults` |
 | full collapsed lists (365,966 stuck-at, 501,652 transition faults) | not graded | | `make faults-full` |
-| `rtl/` line and branch coverage, `lb_field` | 99.1% of lines (551 of 556), 99.1% of branches (425 of 429) | 90% each | `make coverage` |
-| `rtl/` line and branch coverage, `lb_mfg` | 99.3% of lines (667 of 672), 99.3% of branches (566 of 570) | 90% each | `make coverage` |
+| `rtl/` line and branch coverage, `lb_field`, before the one-hot read select of `lb_acc` | 99.1% of lines (551 of 556), 99.1% of branches (425 of 429) | 90% each | `make coverage` |
+| `rtl/` line and branch coverage, `lb_mfg`, same | 99.3% of lines (667 of 672), 99.3% of branches (566 of 570) | 90% each | `make coverage` |
 | cover points of the test plan | 70 of 70 hit | every one | `make coverage` |
 | formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window bounded to depth 56, JTAG access bounded to depth 420 passes in 1,178 s (beyond CI's 300 s limit, a known issue), JTAG access at any clock ratio fails (outside the specification's ratio, a known issue) | every proof decided and passing | `make formal` |
-| deliberate test bugs (mutants) | 30 drawn: 25 killed, 3 proved equivalent by eqy, 2 waived | at most 2 waived | `make mutants` |
+| deliberate test bugs (mutants), before the one-hot read select of `lb_acc` | 30 drawn: 25 killed, 3 proved equivalent by eqy, 2 waived | at most 2 waived | `make mutants` |
 | `lb_field` synthesis on ASAP7, 600 MHz, before placement | 19,919 cells, 2,727 µm², worst setup slack +418 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mfg` synthesis, same, with `tck` at 25 MHz | 24,007 cells, 3,340 µm², worst setup slack +417 ps at the slow corner | no negative slack | `make synth` |
 | `lb_field` layout on ASAP7, 600 MHz, slow (WC) and fast (BC) corners | routed: 20,209 cells, 2,848 µm², every net routed, 0 router DRC violations, worst setup slack +13.4 ps (WC) and +367 ps (BC), worst hold slack +58.9 ps (WC) and +23.5 ps (BC); 116 min on 3 shared cores | every net routed, no DRC violation, no negative slack | `make pnr` |
 | `lb_mfg` layout, same, `tck` 25 MHz | after clock tree synthesis 29,513 instances, 3,699 µm², worst setup slack −3.6 ps (APB read path), hold +0.6 ps; not routed | as above | `make pnr` |
 | synthesized `lb_field`, POST on the CUT model against the reference model | 2 intervals, both signatures bit for bit, every CUT control in every cycle (1,076,251 cycles) | bit for bit | `make gls` |
 | synthesized `lb_field` started from X (Icarus) | every control output known from the reset on (3,000 cycles) | known | `make gls` |
-| `.ci/run` from a fresh clone with an empty HOME, 8 cores shared with a layout run | 1,985 s, 90 passed, 0 failed (test 936 s, formal 398 s, mutants 607 s) | well inside two hours on two cores | `.ci/run` |
+| `.ci/run` from a fresh clone with an empty HOME, 8 cores shared with a layout run, before the one-hot read select of `lb_acc` | 1,985 s, 90 passed, 0 failed (test 936 s, formal 398 s, mutants 607 s) | well inside two hours on two cores | `.ci/run` |
 
 ## Known issues
 
@@ -180,9 +222,14 @@ the cause split of the undetected faults.
   bounded to the first capture window of a run.
 - Two mutants are waived (m05 and m19), each equivalent only inside `lb_core`
   and without an eqy proof of the pair.
-- Four `rtl/` coverage holes stay open (`lb_pwr` with the PMU quiet during the
-  isolation hold of a pending POST, and three `else` arms of the `lb_acc`
-  read decode), within the 90% target.
+- Four cases are untested, each a coverage hole within the 90% target: `lb_pwr`
+  with the PMU quiet during the isolation hold of a pending POST, and three
+  `lb_acc` reads (an unaligned address, and MODE and COMP_MASK in the field
+  build). The coverage and mutant figures predate the registered one-hot word
+  select of the `lb_acc` read view, and neither `make coverage` nor
+  `make mutants` has been run since.
+- That change removed the old text of mutants m15, m24, m26, m28 and m31, so
+  `make mutants` fails on them until `make mutants-draw` replaces them.
 - The gate-level POST in Verilator uses behavioural models of the ASAP7 flops
   and latch, because Verilator runs the library's UDP models with a
   race between flops. The Icarus reset test uses the library's own models.
