@@ -361,6 +361,10 @@ loses.
   A write to TIMER_PRESCALE or TIMER_PERIOD while the timer runs takes effect
   at its next reload.
 
+A periodic start can be accepted in the cycle of an accepted APB write to a
+program register, because BUSY is still clear in that cycle. The write takes
+effect, and the run is checked and runs with the new value.
+
 STATUS.SOURCE gives the source of the run last accepted. At acceptance, PASS,
 FAIL, ABORTED, TIMEOUT, ERR and FAIL_MAP are cleared and DONE is cleared.
 

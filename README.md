@@ -51,7 +51,7 @@ and the strobes from `lb_occ` reach `lb_prpg`, `lb_hold` and `lb_cmp` alike.
 
 Both builds:
 
-- 32 scan chains of up to 256 cells, with static per-chain lengths; unload
+- 32 scan chains of up to 256 cells, with static per-chain lengths. Unload
   samples beyond a chain's length are masked.
 - 64-bit PRPG on a primitive polynomial with a phase shifter to three bits per
   chain and AND/OR weighting (1/8, 1/4, 1/2, 3/4, 7/8), registered before the
@@ -60,12 +60,12 @@ Both builds:
 - Shift-toggle suppression with a separate 16-bit hold LFSR, density 0 to 15
   (d/16 per chain per shift) and a per-chain hold enable. Scan-output gating
   released a programmed number of cycles before launch.
-- Exact timing: shift divide 2 to 16, programmed scan-enable dead cycles before
-  the first capture pulse, after the last one and before the first shift edge,
-  1 to 4 launch-on-capture pulses per domain in a core and a half-rate domain,
-  staggered so that no cross-domain path is captured at speed. The block drives
-  clock enables only, never a CUT clock. A run takes
-  T = 24 + N·(L·D + W) + L·D + RERESET + ISO_HOLD + 1 cycles.
+- Exact timing with a shift divide of 2 to 16, programmed scan-enable dead
+  cycles before the first capture pulse, after the last one and before the
+  first shift edge, and 1 to 4 launch-on-capture pulses per domain in a core
+  and a half-rate domain, staggered so that no cross-domain path is captured
+  at speed. The block drives clock enables only, never a CUT clock. A run
+  takes T = 24 + N·(L·D + W) + L·D + RERESET + ISO_HOLD + 1 cycles.
 - Per-chain, per-interval X masks, a 64-bit MISR and a golden compare per
   interval, a failing-interval map and a fail lock. A start whose X-source
   chains are not masked is refused.
