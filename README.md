@@ -150,8 +150,9 @@ solver of the redundancy proofs).
 of any tool that is missing and the Python environment, runs `make lint`,
 `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, in
 that order, and ends with one line `N passed, N failed` that counts each lint
-build, each test, the elaboration, the coverage check, each proof and each
-mutant. It prints the time of each target and the number of cores, and exits
+build, each test, the elaboration, the coverage check, the formal run as a
+whole and each mutant that is killed or proved equivalent (a waived mutant is
+not counted). It prints the time of each target and the number of cores, and exits
 non-zero if any check failed. The known issues of `dv/known_issues.list` run
 but are reported apart and not counted.
 
