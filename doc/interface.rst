@@ -895,7 +895,7 @@ cleared copy. Test-Logic-Reset entered with ``tms`` does not touch the
 snapshot.
 
 REGACC carries [31:0] DATA, [41:32] ADDR (``paddr[11:2]``), [42] WRITE and
-[44:43] RESULT. Update-DR starts one access with WRITE, ADDR and DATA, unless an
+[44:43] RESULT. A JTAG write writes all four bytes. Update-DR starts one access with WRITE, ADDR and DATA, unless an
 access is still in flight, in which case the update is ignored. The RESULT
 bits shifted in are ignored. Capture-DR loads RESULT, the WRITE and ADDR of the
 last access, and its read data (zero while busy or when refused), or the
