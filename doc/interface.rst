@@ -142,9 +142,9 @@ given the other build's configuration stops (``lb_mfg`` at elaboration,
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. Byte strobes are honoured on
-writes. Bits not listed in a register read as zero. The last column gives the
-reset value with ``LB_CFG_DEFAULT``.
+Registers are 32 bits wide at word addresses. Byte strobes are honoured on APB
+writes, and a JTAG write writes all four bytes. Bits not listed in a register
+read as zero. The last column gives the reset value with ``LB_CFG_DEFAULT``.
 
 .. list-table::
    :header-rows: 1
@@ -330,9 +330,9 @@ time. A write to STATUS clears the W1C bits written with 1 (DONE, MISSED_TICK)
 and is refused while BUSY is set. DONE is set only at the end of a run, in a
 cycle in which BUSY is still set, and MISSED_TICK only while BUSY is set or in
 the cycle of an accepted APB or JTAG start. A clear needs an accepted STATUS
-write, so a set and a clear of either bit never meet in one cycle. Writes to ID, and in
-the manufacturing build to SIG_LO and SIG_HI, are accepted and have no effect
-while BUSY is clear. ``prdata`` is zero outside a read access phase.
+write, so a set and a clear of either bit never meet in one cycle. Writes to
+ID, and in the manufacturing build to SIG_LO and SIG_HI, are accepted and have
+no effect while BUSY is clear. ``prdata`` is zero outside a read access phase.
 
 Run control
 -----------
@@ -895,7 +895,7 @@ cleared copy. Test-Logic-Reset entered with ``tms`` does not touch the
 snapshot.
 
 REGACC carries [31:0] DATA, [41:32] ADDR (``paddr[11:2]``), [42] WRITE and
-[44:43] RESULT. A JTAG write writes all four bytes. Update-DR starts one access with WRITE, ADDR and DATA, unless an
+[44:43] RESULT. Update-DR starts one access with WRITE, ADDR and DATA, unless an
 access is still in flight, in which case the update is ignored. The RESULT
 bits shifted in are ignored. Capture-DR loads RESULT, the WRITE and ADDR of the
 last access, and its read data (zero while busy or when refused), or the
