@@ -295,68 +295,68 @@ module lb_acc
   end
 
   always_comb begin
-    read_words = '0;
+    read_words                             = '0;
 
-    read_words[READ_CTRL][CTRL_PERIOD_EN]       = prog_q.period_enable;
-    read_words[READ_CTRL][CTRL_IRQ_EN]          = irq_enable_q;
+    read_words[READ_CTRL][CTRL_PERIOD_EN]  = prog_q.period_enable;
+    read_words[READ_CTRL][CTRL_IRQ_EN]     = irq_enable_q;
 
-    read_words[READ_STATUS][0]                  = status.busy;
-    read_words[READ_STATUS][1]                  = status.done;
-    read_words[READ_STATUS][2]                  = status.pass;
-    read_words[READ_STATUS][3]                  = status.fail;
-    read_words[READ_STATUS][4]                  = status.aborted;
-    read_words[READ_STATUS][5]                  = status.timeout;
-    read_words[READ_STATUS][6]                  = status.lock;
-    read_words[READ_STATUS][7]                  = status.missed_tick;
-    read_words[READ_STATUS][8]                  = status.post_pending;
-    read_words[READ_STATUS][10:9]               = status.source;
-    read_words[READ_STATUS][15:12]              = status.err;
-    read_words[READ_STATUS][23:16]              = status.fail_map;
+    read_words[READ_STATUS][0]             = status.busy;
+    read_words[READ_STATUS][1]             = status.done;
+    read_words[READ_STATUS][2]             = status.pass;
+    read_words[READ_STATUS][3]             = status.fail;
+    read_words[READ_STATUS][4]             = status.aborted;
+    read_words[READ_STATUS][5]             = status.timeout;
+    read_words[READ_STATUS][6]             = status.lock;
+    read_words[READ_STATUS][7]             = status.missed_tick;
+    read_words[READ_STATUS][8]             = status.post_pending;
+    read_words[READ_STATUS][10:9]          = status.source;
+    read_words[READ_STATUS][15:12]         = status.err;
+    read_words[READ_STATUS][23:16]         = status.fail_map;
 
-    read_words[READ_ID][31:16]                  = ID_MAGIC;
-    read_words[READ_ID][15:8]                   = ID_VERSION;
-    read_words[READ_ID][0]                      = CFG.mfg;
+    read_words[READ_ID][31:16]             = ID_MAGIC;
+    read_words[READ_ID][15:8]              = ID_VERSION;
+    read_words[READ_ID][0]                 = CFG.mfg;
 
-    read_words[READ_SHIFT][8:0]                 = prog_q.shift_len;
-    read_words[READ_SHIFT][20:16]               = prog_q.shift_div;
+    read_words[READ_SHIFT][8:0]            = prog_q.shift_len;
+    read_words[READ_SHIFT][20:16]          = prog_q.shift_div;
 
-    read_words[READ_WINDOW][7:0]                = prog_q.window;
-    read_words[READ_WINDOW][9:8]                = prog_q.core_pulses;
-    read_words[READ_WINDOW][11:10]              = prog_q.half_pulses;
-    read_words[READ_WINDOW][15:12]              = prog_q.stagger;
-    read_words[READ_WINDOW][19:16]              = prog_q.se_lead;
-    read_words[READ_WINDOW][23:20]              = prog_q.se_trail;
-    read_words[READ_WINDOW][27:24]              = prog_q.se_settle;
-    read_words[READ_WINDOW][31:28]              = prog_q.so_release;
+    read_words[READ_WINDOW][7:0]           = prog_q.window;
+    read_words[READ_WINDOW][9:8]           = prog_q.core_pulses;
+    read_words[READ_WINDOW][11:10]         = prog_q.half_pulses;
+    read_words[READ_WINDOW][15:12]         = prog_q.stagger;
+    read_words[READ_WINDOW][19:16]         = prog_q.se_lead;
+    read_words[READ_WINDOW][23:20]         = prog_q.se_trail;
+    read_words[READ_WINDOW][27:24]         = prog_q.se_settle;
+    read_words[READ_WINDOW][31:28]         = prog_q.so_release;
 
-    read_words[READ_COUNT][15:0]                = prog_q.patterns;
-    read_words[READ_COUNT][19:16]               = prog_q.intervals;
+    read_words[READ_COUNT][15:0]           = prog_q.patterns;
+    read_words[READ_COUNT][19:16]          = prog_q.intervals;
 
-    read_words[READ_HOLD][3:0]                  = prog_q.hold_density;
-    read_words[READ_HOLD_EN]                    = prog_q.hold_enable;
-    read_words[READ_SCHED01]                    = {prog_q.run_length[1], prog_q.run_length[0]};
-    read_words[READ_SCHED23]                    = {prog_q.run_length[3], prog_q.run_length[2]};
+    read_words[READ_HOLD][3:0]             = prog_q.hold_density;
+    read_words[READ_HOLD_EN]               = prog_q.hold_enable;
+    read_words[READ_SCHED01]               = {prog_q.run_length[1], prog_q.run_length[0]};
+    read_words[READ_SCHED23]               = {prog_q.run_length[3], prog_q.run_length[2]};
 
-    read_words[READ_EXIT][7:0]                  = prog_q.rereset;
-    read_words[READ_EXIT][15:8]                 = prog_q.iso_hold;
+    read_words[READ_EXIT][7:0]             = prog_q.rereset;
+    read_words[READ_EXIT][15:8]            = prog_q.iso_hold;
 
-    read_words[READ_GNT_TIMEOUT][23:0]          = prog_q.grant_timeout;
-    read_words[READ_RETRY_DELAY][23:0]          = prog_q.retry_delay;
-    read_words[READ_TIMER_PRESCALE][15:0]       = prog_q.timer_prescale;
-    read_words[READ_TIMER_PERIOD]               = prog_q.timer_period;
+    read_words[READ_GNT_TIMEOUT][23:0]     = prog_q.grant_timeout;
+    read_words[READ_RETRY_DELAY][23:0]     = prog_q.retry_delay;
+    read_words[READ_TIMER_PRESCALE][15:0]  = prog_q.timer_prescale;
+    read_words[READ_TIMER_PERIOD]          = prog_q.timer_period;
 
-    read_words[READ_MODE][MODE_COMPRESSED]      = prog_q.compressed;
-    read_words[READ_COMP_MASK]                  = prog_q.compactor_mask;
+    read_words[READ_MODE][MODE_COMPRESSED] = prog_q.compressed;
+    read_words[READ_COMP_MASK]             = prog_q.compactor_mask;
 
     for (int unsigned n = 0; n < NUM_INTERVALS; n++) begin
-      read_words[READ_SEED+2*n]             = prog_q.seed[n][31:0];
-      read_words[READ_SEED+2*n+1]           = prog_q.seed[n][63:32];
-      read_words[READ_HOLD_SEED+n][15:0]    = prog_q.hold_seed[n];
-      read_words[READ_XMASK+n]              = prog_q.x_mask[n];
-      read_words[READ_GOLDEN+2*n]           = prog_q.golden[n][31:0];
-      read_words[READ_GOLDEN+2*n+1]         = prog_q.golden[n][63:32];
-      read_words[READ_SIG+2*n]              = signature[n][31:0];
-      read_words[READ_SIG+2*n+1]            = signature[n][63:32];
+      read_words[READ_SEED+2*n]          = prog_q.seed[n][31:0];
+      read_words[READ_SEED+2*n+1]        = prog_q.seed[n][63:32];
+      read_words[READ_HOLD_SEED+n][15:0] = prog_q.hold_seed[n];
+      read_words[READ_XMASK+n]           = prog_q.x_mask[n];
+      read_words[READ_GOLDEN+2*n]        = prog_q.golden[n][31:0];
+      read_words[READ_GOLDEN+2*n+1]      = prog_q.golden[n][63:32];
+      read_words[READ_SIG+2*n]           = signature[n][31:0];
+      read_words[READ_SIG+2*n+1]         = signature[n][63:32];
     end
 
     for (int unsigned set = 0; set < NUM_WSETS; set++) begin
