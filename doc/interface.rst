@@ -628,7 +628,8 @@ Resets
 
 A reset of the ``clk`` domain forces, asynchronously, ``cut_req.rst_n`` low,
 isolation on, test mode, scan enable, ``so_gate``, both enables and ``si`` low,
-and ``pmu_req`` low. The reset passes a two-flop synchronizer, so the domain
+and ``pmu_req`` low. In the manufacturing build it also forces ``chan_strobe``
+and ``chan_out`` low. The reset passes a two-flop synchronizer, so the domain
 leaves reset at the second rising edge of ``clk`` after ``rst_n`` rises, and
 this edge is what "the release" means below. ``pready`` is low until then, so
 no APB transfer completes in reset. After the release every register holds its reset value,

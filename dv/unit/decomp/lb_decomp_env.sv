@@ -456,12 +456,20 @@ module lb_decomp_env
     so_release_lead = 4'd1;
     rst_n = 1'b0;
     idle_cycles(3);
+    if (chan_out !== '0 || chan_strobe !== 1'b0) error("channel outputs not low in reset");
     rst_n = 1'b1;
 
     for (int run = 0; run < int'(RUNS); run++) begin
       play(run % 5 != 4);
     end
     idle_cycles(4);
+
+    // A reset clears the channel outputs at once, whatever the last run left
+    rst_n = 1'b0;
+    #1;
+    if (chan_out !== '0 || chan_strobe !== 1'b0) error("channel outputs not cleared by a reset");
+    idle_cycles(2);
+    rst_n = 1'b1;
 
     require("zero at a fill strobe", cover_zero_strobes);
     require("a sample at a shift strobe", cover_data_strobes);
