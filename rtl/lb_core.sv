@@ -418,6 +418,15 @@ module lb_core
   endproperty
   a_post_isolated :
   assert property (p_post_isolated);
+
+  // Formal twin: POST_PENDING only falls, so it is never high in the quiet
+  // isolation hold of lb_pwr, which is entered only with it low
+  property p_post_not_in_quiet_hold;
+    @(posedge clk) disable iff (!rst_sync_n)
+        hold_reset |-> !(u_pwr.state_q == u_pwr.ST_ISO_HOLD && u_pwr.quiet_q);
+  endproperty
+  a_post_not_in_quiet_hold :
+  assert property (p_post_not_in_quiet_hold);
 `endif
 
 endmodule

@@ -25,6 +25,10 @@ module lb_fv_iso
   localparam int unsigned HOLD_COUNT_W = 4;
   localparam int unsigned COMPARE_REACH = 2;
 
+  // Encoding of ST_ISO_HOLD in lb_pwr, which the Yosys frontend cannot
+  // reference through the instance
+  localparam logic [2:0] PWR_ISO_HOLD = 3'd6;
+
   // Two-cell chains, so that short shift lengths pass the check
   localparam lb_cfg_t CFG = '{
       mfg: 1'b0,
@@ -351,6 +355,7 @@ module lb_fv_iso
       assert (!(cut_rst_n && reset_last) || (EXIT_W'(release_count) >= iso_hold) || iso_active);
       assert (!post_open_q || (status.done && !status.post_pending));
       assert (!lock_open_q || (status.done && status.pass && !status.lock));
+      assert (!(hold_reset && u_pwr.state_q == PWR_ISO_HOLD && u_pwr.quiet_q));
     end
   end
 
