@@ -187,6 +187,33 @@ with no holding. ``lb_cmp`` exports each length-masked sample to
 ``lb_compact`` and keeps its MISR still. The PRPG and hold LFSR keep stepping,
 which costs a little power but keeps the weighted pipeline unchanged.
 
+Register file
+-------------
+
+``lb_acc`` completes every APB access in its access phase, so a read has one
+cycle from the clock edge to ``prdata``. We keep the address decode out of that
+cycle by doing it in the setup phase. APB holds ``paddr`` from the setup phase
+on, and the JTAG address is held while its slot is pending, so the next access
+address (``addr_next``) is known one cycle ahead. It is registered as
+``addr_q``, and at the same edge its match against the address of every
+readable word is registered as a one-hot word select, ``read_sel_q``.
+
+Every readable word has one entry in ``read_words`` and one select flop: the
+17 named registers, then the seed, hold seed, X mask, weight plane, golden and
+signature tables, 93 words in all. The read data is the OR of every word ANDed
+with its select bit, and the access is mapped when any select bit is set. For
+example, a read of SEED_HI[2] at 0x114 sets one select bit at the edge that
+ends the setup phase, and in the access phase ``prdata`` is bits [63:32] of
+that seed through one AND-OR level. An unaligned address, the free fourth word
+of a weight set and, in the field build, MODE, COMP_MASK and the signatures
+match no word, so they read zero and get ``pslverr``.
+
+The same select gives the access error and the old value that a write merges
+with under its byte strobes. The write itself still decodes ``addr_q`` after the
+edge, because the register it loads has the whole cycle. The select flops have
+no reset, like ``addr_q``, because a setup phase may fall in the last cycle of
+a reset.
+
 Register access from JTAG
 -------------------------
 
@@ -294,7 +321,9 @@ reason:
 unbuffered reset net otherwise spills into every data path that shares a gate
 with it.
 
-APB reads have no wait state, so the read path runs from an input through the
-register decode to ``prdata`` in one cycle. ``lb_acc`` registers the access
-address one cycle ahead (APB holds ``paddr`` from the setup phase on), which
-takes the input delay off the decode.
+APB reads have no wait state, so the read path runs from the clock edge to
+``prdata`` in one cycle. ``lb_acc`` registers the access address and its
+one-hot word select one cycle ahead (section Register file), which takes the
+input delay and the address decode off that path and leaves an AND-OR of
+register bits. The ``lb_mfg`` layout figures (Lindsborg-LBIST verification,
+section Layout) were taken before the select was registered.

@@ -290,7 +290,9 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
        starts, while ``cut_req.rst_n`` is low, and for ISO_HOLD cycles after
        it rises. It is on whenever the fail lock or POST_PENDING is set,
        except in the release cycle of a passing run, which must be followed
-       by DONE with PASS and the lock and POST_PENDING clear.
+       by DONE with PASS and the lock and POST_PENDING clear. POST_PENDING is
+       never set in the quiet isolation hold of ``lb_pwr``, read from
+       ``u_pwr``.
      - ``lb_fv_iso``: ``lb_seq`` and ``lb_pwr`` as wired in ``lb_core``, with
        free PMU pins, APB and JTAG starts, and ``lb_occ`` strobes. The program
        is free and fixed: L 1 to 3, D 2 to 4, up to 2 intervals of 2
@@ -438,8 +440,8 @@ vacuity.
 Every property is also written as a concurrent assertion at the end of its
 module, and runs in every testbench that builds the module:
 ``a_kill_on_abort``, ``a_kill_on_grant_loss``, ``a_isolated_from_grant`` and
-``a_isolation_hold`` in ``lb_pwr``, ``a_lock_isolated`` and
-``a_post_isolated`` in ``lb_core``, ``a_apb_start_rule``,
+``a_isolation_hold`` in ``lb_pwr``, ``a_lock_isolated``, ``a_post_isolated``
+and ``a_post_not_in_quiet_hold`` in ``lb_core``, ``a_apb_start_rule``,
 ``a_jtag_start_rule``, ``a_post_start_rule``, ``a_accepted_source``,
 ``a_tick_lost`` and ``a_post_kept`` in ``lb_seq``, ``a_window_counts``,
 ``a_se_low_through_window``, ``a_core_launch_capture`` and
@@ -788,14 +790,22 @@ wall-clock time-out is no kill.
 
 The tool finds a row by its old text, taking the occurrence nearest to the
 recorded line, so that an edit elsewhere in the file moves the row instead of
-dropping it. Where the old text occurs more than once in the file (``mapped =
-1'b1;`` in ``lb_acc``), the row is expected to have moved as far as the nearest
-row of that file whose old text is unique. A row whose old text is gone fails the run with a message, and
-the next ``make mutants-draw`` removes it. The draw removes only rows that are
-gone or do not build, and then adds rows up to 30. A new row must pass the
-``-Wall`` lint of ``make lint``, because some unit tests build with ``-Wall``.
-m17 was removed this way (it failed the ``-Wall`` build of the seq test) and
-m31 was drawn in its place, a data row like m17.
+dropping it. Where the old text occurs more than once in the file (``chan_out
+<= '0;`` in ``lb_compact``), the row is expected to have moved as far as the
+nearest row of that file whose old text is unique. A row whose old text is gone
+fails the run with a message, and the next ``make mutants-draw`` removes it.
+The draw removes only rows that are gone or do not build, and then adds rows up
+to 30. A new row must pass the ``-Wall`` lint of ``make lint``, because some
+unit tests build with ``-Wall``. m17 was removed this way (it failed the
+``-Wall`` build of the seq test) and m31 was drawn in its place, a data row
+like m17. When the read view of ``lb_acc`` was rewritten as a registered word
+select, the old texts of m15, m24, m26, m28 and m31 were gone, and the draw
+replaced those five data rows with m32 to m36.
+
+``make mutants`` runs the rows of the units listed in
+``dv/mutant_units.list``, each added once its own tests passed. The draw takes
+lines from every unit, so ``compact`` and ``decomp`` were added when m35 was
+drawn in ``lb_compact``. Their test, ``decomp``, passes.
 
 A mutant that no test can catch is settled in ``dv/mutant_notes.list``. Either
 eqy proves it equivalent to the clean RTL as part of ``make mutants`` (configs
@@ -832,6 +842,11 @@ equivalent, and eqy reported it.
      - eqy, ``lb_tap.eqy``
      - Test-Logic-Reset reloads IDCODE at every ``tck`` edge, and ``trst_n``
        leaves the TAP there, so the reset value of the instruction is never used.
+   * - m32
+     - eqy, ``lb_tap.eqy``
+     - Every Shift-DR follows a Capture-DR under the same instruction, and the
+       capture clears the bits above that instruction's length, so the default
+       of the shift only ever keeps zeros there.
    * - m05
      - waived
      - ``next_final_q`` is read only at ``prep``. ``lb_occ`` gives no ``prep``
@@ -851,6 +866,16 @@ formatter had realigned that line of ``lb_acc`` when a neighbouring
 declaration changed. The tool now compares old text with runs of white space
 folded, and m07 is killed by ``acc`` (run alone with
 ``scripts/mutants.py run m07``).
+
+After the redraw, the five new rows were run alone with ``scripts/mutants.py
+run m32 m33 m34 m35 m36 --jobs 2``. ``acc`` killed m33, m34 and m36, and eqy
+proved m32 equivalent with ``lb_tap.eqy``. m35 gives ``chan_out`` a reset value
+of ones, which the specification had left open, and it first survived
+``decomp``. The specification now says that a ``clk``-domain reset forces
+``chan_out`` low, ``decomp`` checks that in reset and in a reset after its last
+run, and m35 is killed. The six older rows of ``lb_acc`` (m02, m07, m10, m13,
+m22 and m27) were run alone on the new read view as well, and ``acc`` killed
+each. The whole ``make mutants`` has not been run on the new table.
 
 Code coverage
 -------------
@@ -984,18 +1009,53 @@ point was hit.
      - 566 of 570 (99.3%)
      - 764 of 768 (99.5%)
 
-Four holes remain in that data, each of which needs a new test:
+Four holes remained in that data. Three were ``else`` arms of the former read
+decode of ``lb_acc`` (an unaligned address, and MODE and COMP_MASK in the field
+build). The read view is now a registered word select (design document,
+section Register file), which has no such arms. Those reads are still checked
+by ``acc``, which reads every word address below 0x1000 and 64 unaligned ones
+in two field configurations and a manufacturing one against the register
+table.
 
-- ``lb_pwr`` lines 231 to 235: in ``ST_ISO_HOLD`` the PMU goes quiet while a
-  POST is still pending (``hold_reset``). A test on the POST build would abort
-  the POST run with a short abort pulse, so that request, grant and abort are
-  all low before the isolation hold count expires while the retry keeps POST
-  pending, and check the CUT reset and the isolation against the specification.
-- ``lb_acc`` line 207, the ``else`` arm: an APB read at an address that is not
-  word aligned (``addr[1:0]`` not zero), checked against the response that the
-  specification gives for an unmapped address.
-- ``lb_acc`` lines 294 and 300, the ``else`` arms: APB reads of the MODE and
-  compactor mask addresses in the field build, checked the same way.
+The fourth, ``lb_pwr`` lines 231 to 235, is excluded in ``dv/coverage_waivers``
+because ``lb_core`` cannot reach it. It is the arm of ``ST_ISO_HOLD`` taken when
+``hold_reset`` (POST_PENDING) is set during a quiet isolation hold, one that
+gives no ``pwr_end`` (after a reset, an idle release, or a kill in the end
+cycle of a run). POST_PENDING is set only by the reset, which also puts
+``lb_pwr`` in ``ST_RERESET``, and afterwards it only falls. ``lb_pwr`` enters
+the quiet hold from ``ST_IDLE`` or from a quiet ``ST_RERESET``, and in both a
+set ``hold_reset`` wins and leads to ``ST_IDLE``, so the quiet hold is only
+entered with POST_PENDING already clear. The ``iso`` proof asserts this (full,
+17 s with ``make formal PROOFS=iso``), and ``a_post_not_in_quiet_hold`` in
+``lb_core`` checks it in the top-level tests. In a copy of the harness, the
+same assertion without ``hold_reset`` failed at step 20, so the quiet hold
+itself is reached there.
+
+The table above predates the new read view and this waiver. The functions that give each read word its
+address and its presence in a build (``read_address`` and ``read_present``) are
+evaluated at elaboration only, and Verilator still gives their lines points that
+never count, so ``dv/coverage_waivers`` excludes them like the constant function
+of ``lb_seq_check``. ``make test TESTS="apb_run pmu_cases acc pwr"`` and
+``make test TESTS="regacc tap decomp"`` on the new tree, followed by
+``make coverage``, gave the figures below for the two changed modules. The full
+``make test`` has not been run on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - module
+     - lines
+     - branches
+     - expressions
+   * - ``lb_acc``
+     - 122 of 122 (100.0%)
+     - 52 of 52 (100.0%)
+     - 83 of 83 (100.0%)
+   * - ``lb_pwr``
+     - 66 of 66 (100.0%)
+     - 49 of 49 (100.0%)
+     - 61 of 61 (100.0%)
 
 Continuous integration
 ----------------------
@@ -1231,7 +1291,9 @@ The ``lb_field`` column is the second layout of that build, with the APB address
 registered one cycle ahead. The first layout, before that change, reached
 global routing at −9.1 ps on the APB read path. The ``lb_mfg`` layout ran
 before the final SDC and was resumed by hand from clock tree synthesis, so it
-is not a clean run, and it was not run again.
+is not a clean run, and it was not run again. Both layouts and both
+syntheses in the table were run before ``lb_acc`` registered its one-hot read
+select.
 
 Known issues
 ------------
@@ -1266,6 +1328,9 @@ Known issues
        +0.6 ps of hold, and the run was not resumed. The port budgets assume
        neighbours clocked at the root of the tree, so the insertion delay
        counts against every output port path.
+       ``lb_acc`` now registers a one-hot word select with the address, which
+       leaves an AND-OR of register bits on that path (design document,
+       section Register file).
    * - release 1.0 not declared
      - The ``lb_mfg`` layout is not finished and the JTAG bridge has two open cases in
        which an access can be performed or reported against the
@@ -1274,10 +1339,6 @@ Known issues
      - ``.ci/run`` was timed once on eight cores (see Continuous integration).
        A two-core machine was not available unloaded, so the fit inside two
        hours there is estimated, not measured.
-   * - four coverage holes
-     - ``lb_pwr`` lines 231 to 235, and three ``else`` arms in ``lb_acc`` at
-       lines 207, 294 and 300. Each needs a new test, described under code
-       coverage. The 90% target is met without them.
    * - coverage data of ``fault_grade`` and of two ``pwr`` seeds
      - ``dv/fault/run.sh`` does not pass plusargs to its simulation, so
        ``fault_grade`` writes no data of its own and is waived. The ``pwr`` unit
