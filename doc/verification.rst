@@ -1027,7 +1027,9 @@ the quiet hold from ``ST_IDLE`` or from a quiet ``ST_RERESET``, and in both a
 set ``hold_reset`` wins and leads to ``ST_IDLE``, so the quiet hold is only
 entered with POST_PENDING already clear. The ``iso`` proof asserts this (full,
 17 s with ``make formal PROOFS=iso``), and ``a_post_not_in_quiet_hold`` in
-``lb_core`` checks it in the top-level tests. In a copy of the harness, the
+``lb_core`` checks it in the top-level tests (run so far in ``apb_run``,
+``pmu_cases``, ``regacc``, ``post_retry`` and ``reset_cases_post``, which all
+pass). In a copy of the harness, the
 same assertion without ``hold_reset`` failed at step 20, so the quiet hold
 itself is reached there.
 
