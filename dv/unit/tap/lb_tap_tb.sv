@@ -240,6 +240,32 @@ module lb_tap_tb
     if (trst_n && $realtime != last_fall) error("tdo changed outside a falling edge of tck");
   end
 
+  // tck loads the response from clk flops once the acknowledge has crossing time
+  // behind it. A response that changes less than one clk period before that edge,
+  // the bound the constraints give every crossing path, can be taken bit by bit
+  // from two values.
+  logic [63:0] response_early;
+  int late_responses;
+
+  initial begin
+    response_early = '0;
+    forever begin
+      @(posedge tck);
+      #(TCK_PERIOD - CLK_PERIOD);
+      response_early = 64'({u_bridge.response_result_q, u_bridge.response_data_q});
+    end
+  end
+
+  always @(posedge tck) begin
+    if (trst_n && u_bridge.request_q && u_bridge.acknowledge_seen) begin
+      checks++;
+      if (64'({u_bridge.response_result_q, u_bridge.response_data_q}) !== response_early) begin
+        late_responses++;
+        error($sformatf("response changed less than %0.3f ns before tck took it", CLK_PERIOD));
+      end
+    end
+  end
+
   // Register model
   logic [31:0] model_word[int];
   logic [63:0] model_sig[NUM_INTERVALS];
@@ -1032,11 +1058,138 @@ module lb_tap_tb
     check(served > 0 && abandoned > 0, "release sweep did not cover both outcomes");
   endtask
 
+  // An access whose request is not yet up when a short clk reset starts: right
+  // after Update-DR, and while the acknowledge of the access before it is still
+  // high because clk is stopped. Either way the access was in flight at the
+  // reset, so it reads RESULT 3 and is never performed.
+  task automatic test_reset_before_request();
+    regacc_t captured;
+    int addr;
+    logic [31:0] data;
+    logic [31:0] first_data;
+    for (int i = 0; i < 24; i++) begin
+      addr = rw_addresses[$urandom_range(1, rw_addresses.size() - 1)];
+      data = $urandom;
+      regacc(1'b0, A_ID, '0, "before a reset ahead of the request");
+      regacc_scan(1'b1, addr, data, captured);
+      check(captured === expect_next, "capture before a reset ahead of the request");
+      // Reset and release both fall before the next tck edge would raise the request
+      #(0.5 + 0.25 * $urandom_range(0, 20));
+      clk_reset($urandom_range(1, 3));
+      u_bfm.idle(IDLE_AFTER_UPDATE);
+      regacc_scan(1'b0, A_ID, '0, captured);
+      check(captured.result === RESULT_ABANDONED && captured.write && captured.addr == addr >> 2
+            && captured.data == data, $sformatf(
+            "reset %0d right after Update-DR: RESULT %0d for %03h", i, captured.result,
+            captured.addr << 2));
+      if (captured.result === RESULT_ABANDONED) model_abandoned = 1'b1;
+      expect_next  = model_access(1'b0, A_ID, '0, 1'b1);
+      expect_valid = 1'b1;
+      u_bfm.idle(IDLE_AFTER_UPDATE);
+      apb_read_check(addr, "reset right after Update-DR");
+    end
+
+    for (int i = 0; i < 4; i++) begin
+      addr       = 'h030 + 4 * (i % 2);
+      first_data = $urandom;
+      data       = $urandom;
+      regacc(1'b0, A_ID, '0, "before clk stop");
+      regacc_scan(1'b1, 'h038, first_data, captured);
+      check(captured === expect_next, "capture before clk stop");
+      expect_next = model_access(1'b1, 'h038, first_data, 1'b1);
+      do @(posedge clk); while (!u_bridge.acknowledge_q);
+      clk_run = 1'b0;
+      u_bfm.idle(IDLE_AFTER_UPDATE);
+      regacc_scan(1'b1, addr, data, captured);
+      check(captured === expect_next, "capture with clk stopped");
+      u_bfm.idle($urandom_range(0, 3));
+      #(TCK_PERIOD * $urandom_range(0, 99) / 100.0);
+      // A short reset, over before tck can raise the request
+      rst_n   = 1'b0;
+      clk_run = 1'b1;
+      repeat ($urandom_range(1, 3)) @(posedge clk);
+      #(CLK_PERIOD * $urandom_range(0, 99) / 100.0);
+      rst_n = 1'b1;
+      model_reset_clk();
+      u_bfm.idle(IDLE_AFTER_UPDATE + 4);
+      regacc_scan(1'b0, A_ID, '0, captured);
+      check(captured.result === RESULT_ABANDONED && captured.write && captured.addr == addr >> 2
+            && captured.data == data, $sformatf(
+            "update with the old acknowledge high, then a reset: RESULT %0d for %03h",
+            captured.result, captured.addr << 2));
+      if (captured.result === RESULT_ABANDONED) model_abandoned = 1'b1;
+      expect_next  = model_access(1'b0, A_ID, '0, 1'b1);
+      expect_valid = 1'b1;
+      u_bfm.idle(IDLE_AFTER_UPDATE);
+      apb_read_check(addr, "update with the old acknowledge high");
+      apb_read_check('h038, "access before the clk stop");
+    end
+    regacc(1'b0, A_ID, '0, "flush");
+  endtask
+
+  // A clk reset in the last clk periods before the tck edge that takes a result.
+  // The access was performed, so the capture is its own result or RESULT 3, and
+  // the response that tck takes must not move under it.
+  task automatic test_reset_at_take();
+    regacc_t captured;
+    regacc_t performed;
+    int addr;
+    logic [31:0] data;
+    realtime lead;
+    int takes;
+    int abandons;
+    takes    = 0;
+    abandons = 0;
+    for (int i = 0; i < 40; i++) begin
+      addr = rw_addresses[$urandom_range(1, rw_addresses.size() - 1)];
+      data = $urandom;
+      regacc(1'b1, addr, data, "value before a reset at the take");
+      regacc(1'b0, A_ID, '0, "flush before a reset at the take");
+      lead = (i < 32) ? 0.1 + 0.1 * (i % 16) : 0.5 * CLK_PERIOD * (i - 30);
+      regacc_scan(i % 2 == 1, addr, ~data, captured);
+      check(captured === expect_next, "capture before a reset at the take");
+      performed = model_access(i % 2 == 1, addr, ~data, 1'b1);
+      do begin
+        @(posedge tck);
+        #0.1;
+      end while (u_bridge.acknowledge_seen !== 1'b1);
+      #(TCK_PERIOD - 0.1 - lead);
+      rst_n = 1'b0;
+      repeat ($urandom_range(1, 3)) @(posedge clk);
+      #(CLK_PERIOD * $urandom_range(0, 99) / 100.0);
+      rst_n = 1'b1;
+      model_reset_clk();
+      u_bfm.idle(IDLE_AFTER_UPDATE + 4);
+      regacc_scan(1'b0, A_ID, '0, captured);
+      if (captured.result === RESULT_ABANDONED) begin
+        abandons++;
+        model_abandoned = 1'b1;
+        check(captured.write === performed.write && captured.addr === performed.addr
+              && captured.data === (performed.write ? performed.data : '0), $sformatf(
+              "reset %0.2f ns before the take: RESULT 3 with %b/%03h/%08h", lead, captured.write,
+              captured.addr << 2, captured.data));
+      end else begin
+        takes++;
+        check(captured === performed, $sformatf(
+              "reset %0.2f ns before the take: captured %0d/%08h, expected %0d/%08h or RESULT 3",
+              lead, captured.result, captured.data, performed.result, performed.data));
+      end
+      expect_next  = model_access(1'b0, A_ID, '0, 1'b1);
+      expect_valid = 1'b1;
+      u_bfm.idle(IDLE_AFTER_UPDATE);
+      apb_read_check(addr, "after a reset at the take");
+    end
+    regacc(1'b0, A_ID, '0, "flush");
+    $display("reset at the take: %0d results taken, %0d abandoned, %0d taken as they changed", takes,
+             abandons, late_responses);
+  endtask
+
   initial begin
     errors       = 0;
     checks       = 0;
     jtag_accepts = 0;
     apb_accepts  = 0;
+    late_responses = 0;
     run_bits     = '0;
     end_run      = 1'b0;
     enter_post   = 1'b0;
@@ -1094,6 +1247,10 @@ module lb_tap_tb
     test_access_after_reset();
     $display("clk stopped");
     test_clk_stopped();
+    $display("clk reset before the request rises");
+    test_reset_before_request();
+    $display("clk reset at the take of a result");
+    test_reset_at_take();
 
     errors += u_bfm.errors;
     checks += u_bfm.checks;
