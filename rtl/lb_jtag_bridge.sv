@@ -1,10 +1,11 @@
 // JTAG access to the register file. Each REGACC Update-DR sends one access to
 // clk through a four-phase handshake: the payload waits in tck flops while the
 // request is high, clk serves it through the second port of lb_acc and raises
-// the acknowledge with the result. After a clk reset the clk side answers a
-// request that is still high with RESULT_ABANDONED instead of serving it. The
-// STATUS bits cross by a second handshake, in which clk answers each request
-// with a snapshot of one cycle, so a capture never mixes two cycles.
+// the acknowledge with the result. A clk reset raises a report that clk holds
+// until tck has answered it, and tck ends every access that is in flight or
+// started while it sees the report with RESULT_ABANDONED, so clk never serves
+// one. The STATUS bits cross by a second handshake, in which clk answers each
+// request with a snapshot of one cycle, so a capture never mixes two cycles.
 module lb_jtag_bridge
   import lb_pkg::*;
 #(
@@ -74,13 +75,12 @@ module lb_jtag_bridge
   typedef enum logic [1:0] {
     TCK_IDLE,
     TCK_WAIT,
-    TCK_REQUEST
+    TCK_REQUEST,
+    TCK_ABANDON
   } tck_state_e;
 
-  typedef enum logic [2:0] {
-    CLK_RESET,
-    CLK_FLUSH,
-    CLK_RECOVER,
+  typedef enum logic [1:0] {
+    CLK_REPORT,
     CLK_IDLE,
     CLK_SERVE,
     CLK_ACK
@@ -107,6 +107,9 @@ module lb_jtag_bridge
   logic         [  APB_DATA_W-1:0] read_data_q;
   logic                            abandoned_q;
   logic                            acknowledge_seen;
+  logic                            report_seen;
+  logic                            report_ack_q;
+  logic                            report_window;
   logic         [CLK_STATUS_W-1:0] status_view_q;
   result_e                         result_view;
 
@@ -114,6 +117,8 @@ module lb_jtag_bridge
   clk_state_e                      clk_state_q;
   logic                            request_seen;
   logic                            acknowledge_q;
+  logic                            report_q;
+  logic                            report_ack_seen;
   result_e                         response_result_q;
   logic         [  APB_DATA_W-1:0] response_data_q;
   logic                            access_write_q;
@@ -142,7 +147,9 @@ module lb_jtag_bridge
   );
 
   // Handshake synchronizers. The acknowledge resets to 1, so that after a TAP
-  // reset tck starts no request before it has seen the real acknowledge low.
+  // reset tck starts no request before it has seen the real acknowledge low,
+  // and the report resets to 1, so that tck takes the clk side as reset until
+  // it has seen the real report.
   lb_sync #(
       .RESET_VALUE(1'b0)
   ) u_sync_request (
@@ -160,6 +167,37 @@ module lb_jtag_bridge
       .data_in (acknowledge_q),
       .data_out(acknowledge_seen)
   );
+
+  lb_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_sync_report (
+      .clk     (tck),
+      .rst_n   (trst_n),
+      .data_in (report_q),
+      .data_out(report_seen)
+  );
+
+  lb_sync #(
+      .RESET_VALUE(1'b0)
+  ) u_sync_report_ack (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .data_in (report_ack_q),
+      .data_out(report_ack_seen)
+  );
+
+  // Reset report answer. tck echoes the report, and an update taken while
+  // either is high is abandoned without a request. A second clk reset that
+  // meets an echo still high is therefore covered by the same answer.
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      report_ack_q <= 1'b0;
+    end else begin
+      report_ack_q <= report_seen;
+    end
+  end
+
+  assign report_window = report_seen || report_ack_q;
 
   // tck side of the handshake. A TAP reset drops the request at once. The
   // payload has no reset, so that a TAP reset cannot change it while clk may
@@ -183,7 +221,7 @@ module lb_jtag_bridge
       unique case (tck_state_q)
         TCK_IDLE: begin
           if (regacc_update) begin
-            tck_state_q     <= TCK_WAIT;
+            tck_state_q     <= report_window ? TCK_ABANDON : TCK_WAIT;
             payload_valid_q <= 1'b1;
             read_data_q     <= '0;
           end
@@ -191,25 +229,33 @@ module lb_jtag_bridge
         // The acknowledge of the last access may still be high after a TAP
         // reset or while clk is stopped, and must fall first.
         TCK_WAIT: begin
-          if (!acknowledge_seen) begin
+          if (report_seen) begin
+            tck_state_q <= TCK_ABANDON;
+          end else if (!acknowledge_seen) begin
             tck_state_q <= TCK_REQUEST;
             request_q   <= 1'b1;
           end
         end
+        // A report seen with the acknowledge gives RESULT_ABANDONED, which
+        // the reset has made true even for an access that clk performed.
         TCK_REQUEST: begin
-          if (acknowledge_seen) begin
+          if (report_seen) begin
+            tck_state_q <= TCK_ABANDON;
+            request_q   <= 1'b0;
+          end else if (acknowledge_seen) begin
             tck_state_q <= TCK_IDLE;
             request_q   <= 1'b0;
             result_q    <= response_result_q;
             read_data_q <= response_data_q;
-            if (response_result_q == RESULT_ABANDONED) begin
-              abandoned_q <= 1'b1;
-            end
           end
         end
-        default: begin
-          tck_state_q <= TCK_IDLE;
-          request_q   <= 1'b0;
+        // Busy until clk has withdrawn the report
+        TCK_ABANDON: begin
+          if (!report_seen) begin
+            tck_state_q <= TCK_IDLE;
+            result_q    <= RESULT_ABANDONED;
+            abandoned_q <= 1'b1;
+          end
         end
       endcase
     end
@@ -242,25 +288,18 @@ module lb_jtag_bridge
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clk_state_q       <= CLK_RESET;
-      acknowledge_q     <= 1'b0;
-      response_result_q <= RESULT_ABANDONED;
-      response_data_q   <= '0;
-      start_refused_q   <= 1'b0;
+      clk_state_q     <= CLK_REPORT;
+      report_q        <= 1'b1;
+      acknowledge_q   <= 1'b0;
+      start_refused_q <= 1'b0;
     end else begin
       unique case (clk_state_q)
-        // The request synchronizer shows its reset value for two cycles, and
-        // a request that is high after them was sent before or during the reset.
-        CLK_RESET: clk_state_q <= CLK_FLUSH;
-        CLK_FLUSH: clk_state_q <= CLK_RECOVER;
-        CLK_RECOVER: begin
-          if (request_seen) begin
-            clk_state_q       <= CLK_ACK;
-            acknowledge_q     <= 1'b1;
-            response_result_q <= RESULT_ABANDONED;
-            response_data_q   <= '0;
-          end else begin
+        // tck drops the request no later than it answers the report, but the
+        // two cross apart, so the request must be seen low as well.
+        CLK_REPORT: begin
+          if (report_ack_seen && !request_seen) begin
             clk_state_q <= CLK_IDLE;
+            report_q    <= 1'b0;
           end
         end
         CLK_IDLE: begin
@@ -270,10 +309,8 @@ module lb_jtag_bridge
         end
         CLK_SERVE: begin
           if (access_done) begin
-            clk_state_q       <= CLK_ACK;
-            acknowledge_q     <= 1'b1;
-            response_result_q <= access_error ? RESULT_REFUSED : RESULT_DONE;
-            response_data_q   <= access_write_q ? '0 : access_rdata;
+            clk_state_q   <= CLK_ACK;
+            acknowledge_q <= 1'b1;
             if (start_access) begin
               start_refused_q <= access_error;
             end
@@ -285,11 +322,16 @@ module lb_jtag_bridge
             acknowledge_q <= 1'b0;
           end
         end
-        default: begin
-          clk_state_q   <= CLK_RESET;
-          acknowledge_q <= 1'b0;
-        end
       endcase
+    end
+  end
+
+  // Response of the access. It has no reset, so that a clk reset cannot change
+  // it while tck may be taking it.
+  always_ff @(posedge clk) begin
+    if ((clk_state_q == CLK_SERVE) && access_done) begin
+      response_result_q <= access_error ? RESULT_REFUSED : RESULT_DONE;
+      response_data_q   <= access_write_q ? '0 : access_rdata;
     end
   end
 
@@ -394,10 +436,25 @@ module lb_jtag_bridge
 
 `ifndef SYNTHESIS
   property p_request_held;
-    @(posedge tck) disable iff (!trst_n || tap_reset) request_q && !acknowledge_seen |=> request_q;
+    @(posedge tck) disable iff (!trst_n || tap_reset)
+        request_q && !acknowledge_seen && !report_seen |=> request_q;
   endproperty
   a_request_held :
   assert property (p_request_held);
+
+  property p_request_outside_report;
+    @(posedge tck) disable iff (!trst_n) !request_q && !tap_reset ##1 request_q |-> $past(
+        !report_window
+    );
+  endproperty
+  a_request_outside_report :
+  assert property (p_request_outside_report);
+
+  property p_report_quiet;
+    @(posedge clk) disable iff (!rst_n) report_q |-> !access_valid && !acknowledge_q;
+  endproperty
+  a_report_quiet :
+  assert property (p_report_quiet);
 
   property p_payload_stable;
     @(posedge tck) disable iff (!trst_n) request_q |=> $stable(
@@ -429,16 +486,18 @@ module lb_jtag_bridge
 
   // Formal twins: each accepted Update-DR gives at most one access, a done or
   // refused access was performed once, and an abandoned one met a clk reset or
-  // was taken within three clk edges of one.
+  // was taken while the report of one was up or within REPORT_EDGES tck edges
+  // of its fall, which covers its two synchronizer stages and the echo.
   // The counters cross domains freely, which only simulation allows.
   localparam int unsigned TRACK_W = 3;
+  localparam int unsigned REPORT_EDGES = 5;
 
   logic [TRACK_W-1:0] performed_q;
   logic [TRACK_W-1:0] clk_resets_q;
   logic [TRACK_W-1:0] performed_base_q;
   logic [TRACK_W-1:0] clk_resets_base_q;
   logic               in_flight_q;
-  logic [        1:0] clk_since_reset_q;
+  logic [TRACK_W-1:0] tck_since_report_q;
   logic               reset_near_update_q;
 
   always_ff @(posedge clk or negedge trst_n) begin
@@ -449,11 +508,13 @@ module lb_jtag_bridge
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clk_since_reset_q <= '0;
-    end else if (clk_since_reset_q != '1) begin
-      clk_since_reset_q <= clk_since_reset_q + 1'b1;
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tck_since_report_q <= '0;
+    end else if (report_q) begin
+      tck_since_report_q <= '0;
+    end else if (tck_since_report_q != '1) begin
+      tck_since_report_q <= tck_since_report_q + 1'b1;
     end
   end
 
@@ -477,7 +538,7 @@ module lb_jtag_bridge
       in_flight_q         <= 1'b1;
       performed_base_q    <= performed_q;
       clk_resets_base_q   <= clk_resets_q;
-      reset_near_update_q <= clk_since_reset_q != '1;
+      reset_near_update_q <= report_q || (tck_since_report_q < TRACK_W'(REPORT_EDGES));
     end else if (tck_state_q == TCK_IDLE) begin
       in_flight_q <= 1'b0;
     end

@@ -27,6 +27,10 @@
   localparam int UPDATE_CYCLES = 22;
   localparam int RESET_HOLD = 60;
 
+  // Clk cycles after the release of a clk-domain reset beyond which an Update-DR is served:
+  // 5 tck plus 6 clk periods, rounded up
+  localparam int SERVED_AFTER_RELEASE = 119;
+
   // Clk cycles from the Update-DR edge of a JTAG write to the first APB read that returns
   // the new value, to place the collision sweeps around the cycle the write is done in
   task automatic jtag_write_latency(logic [APB_ADDR_W-1:0] addr, output int cycles);
@@ -268,8 +272,8 @@
     $display("%0d: clk reset sweep, %0d of 61 writes abandoned", edge_count, abandoned);
   endtask
 
-  // The clk-domain reset released at points around the Update-DR edge of a write: a request
-  // raised after the release is served, one raised in reset is abandoned, and the result
+  // The clk-domain reset released at points around the Update-DR edge of a write: an update
+  // taken well after the release is served, one taken in reset is abandoned, and the result
   // always says which
   task automatic regacc_first_cycle();
     logic [31:0] new_value;
@@ -278,7 +282,7 @@
     lb_mfg_regacc_t ignored;
     lb_mfg_regacc_t reply;
     forget_jtag_status();
-    for (int offset = -20; offset <= 50; offset += 2) begin
+    for (int offset = -SERVED_AFTER_RELEASE - 20; offset <= 50; offset += 3) begin
       new_value = fresh_value(CFG.post.grant_timeout, 32'h00FF_FFFF);
       @(posedge clk);
       #(0.3ns);
@@ -304,9 +308,9 @@
                edge_count,
                $sformatf("release %0d cycles from Update-DR: result %0d, register %h", offset,
                          reply.result, rdata));
-      sb.check(offset > -6 || reply.result == RESULT_DONE, edge_count,
+      sb.check(offset >= -SERVED_AFTER_RELEASE || reply.result == RESULT_DONE, edge_count,
                $sformatf("write %0d cycles after the release not served", -offset));
-      sb.check(offset < 2 * UPDATE_CYCLES + 4 || reply.result == RESULT_ABANDONED, edge_count,
+      sb.check(offset <= 0 || reply.result == RESULT_ABANDONED, edge_count,
                $sformatf("write issued in reset (release %0d cycles after Update-DR) served",
                          offset));
       if (reply.result == RESULT_DONE) regs.store(FIRST_CYCLE_TARGET, new_value);

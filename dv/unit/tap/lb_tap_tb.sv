@@ -23,6 +23,9 @@ module lb_tap_tb
   localparam realtime TCK_PERIOD = 37.3;
   // Cycles in Run-Test/Idle after Update-DR, the specification's minimum
   localparam int IDLE_AFTER_UPDATE = 3;
+  // Cycles in Run-Test/Idle after a short clk reset, so that the capture comes
+  // more than 8 tck plus 6 clk periods after the reset started
+  localparam int IDLE_AFTER_REPORT = 9;
 
   // Clocks and resets
   logic clk;
@@ -989,10 +992,10 @@ module lb_tap_tb
     regacc(1'b0, A_ID, '0, "flush");
   endtask
 
-  // Release of a clk reset swept around an Update-DR. The request rises one
-  // tck cycle after the update. A request that is high when clk leaves reset
-  // is abandoned, one that rises a few clk cycles later is served, and in
-  // between either outcome is allowed as long as RESULT and register agree.
+  // Release of a clk reset swept across an Update-DR. An update taken before
+  // the release is abandoned, one taken more than 5 tck plus 6 clk periods
+  // after it is served, and in between either outcome is allowed as long as
+  // RESULT and register agree.
   realtime update_time;
 
   always @(posedge tck) begin
@@ -1018,7 +1021,7 @@ module lb_tap_tb
       fork
         regacc_scan(1'b1, 'h020, data, captured);
         begin
-          repeat (49 + i % 4) @(posedge tck);
+          repeat (40 + i % 13) @(posedge tck);
           #(TCK_PERIOD * $urandom_range(0, 99) / 100.0);
           rst_n        = 1'b1;
           release_time = $realtime;
@@ -1043,10 +1046,10 @@ module lb_tap_tb
       end else begin
         error($sformatf("sweep: RESULT %0d", captured.result));
       end
-      if (lead < TCK_PERIOD - 6 * CLK_PERIOD)
+      if (-lead > 5 * TCK_PERIOD + 6 * CLK_PERIOD)
         check(captured.result === RESULT_DONE, $sformatf(
-              "update %0.1f ns before the release not served", lead));
-      if (lead > TCK_PERIOD)
+              "update %0.1f ns after the release not served", -lead));
+      if (lead > 0)
         check(captured.result === RESULT_ABANDONED, $sformatf(
               "update %0.1f ns before the release not abandoned", lead));
       expect_next  = model_access(1'b0, A_ID, '0, 1'b1);
@@ -1076,7 +1079,7 @@ module lb_tap_tb
       // Reset and release both fall before the next tck edge would raise the request
       #(0.5 + 0.25 * $urandom_range(0, 20));
       clk_reset($urandom_range(1, 3));
-      u_bfm.idle(IDLE_AFTER_UPDATE);
+      u_bfm.idle(IDLE_AFTER_REPORT);
       regacc_scan(1'b0, A_ID, '0, captured);
       check(captured.result === RESULT_ABANDONED && captured.write && captured.addr == addr >> 2
             && captured.data == data, $sformatf(
@@ -1111,7 +1114,7 @@ module lb_tap_tb
       #(CLK_PERIOD * $urandom_range(0, 99) / 100.0);
       rst_n = 1'b1;
       model_reset_clk();
-      u_bfm.idle(IDLE_AFTER_UPDATE + 4);
+      u_bfm.idle(IDLE_AFTER_REPORT);
       regacc_scan(1'b0, A_ID, '0, captured);
       check(captured.result === RESULT_ABANDONED && captured.write && captured.addr == addr >> 2
             && captured.data == data, $sformatf(
@@ -1159,7 +1162,7 @@ module lb_tap_tb
       #(CLK_PERIOD * $urandom_range(0, 99) / 100.0);
       rst_n = 1'b1;
       model_reset_clk();
-      u_bfm.idle(IDLE_AFTER_UPDATE + 4);
+      u_bfm.idle(IDLE_AFTER_REPORT);
       regacc_scan(1'b0, A_ID, '0, captured);
       if (captured.result === RESULT_ABANDONED) begin
         abandons++;
