@@ -195,12 +195,38 @@ Register access from JTAG
 the payload when it sees the request, waits for a cycle without an APB access
 phase, performs the access on ``lb_acc``'s second port and raises the
 acknowledge, which crosses back. The request falls and then the acknowledge,
-so one access is in flight at a time, which is all a JTAG scan can issue. A
-``clk``-domain reset sets a flag that crosses to ``tck`` and turns the access
-in flight into an abandoned one, and the ``clk`` side then ignores the request
-until it has seen it low.
+so one access is in flight at a time, which is all a JTAG scan can issue. An
+Update-DR that comes while the acknowledge of the access before it is still
+high waits in ``TCK_WAIT`` until it falls.
 
-The STATUS bits take a second handshake of the same kind, kept running all the
+A ``clk``-domain reset needs its own handshake, because the access handshake
+alone cannot tell ``tck`` about it. Take an Update-DR in ``TCK_WAIT``: the
+reset clears the old acknowledge, ``tck`` sees it fall as if the access before
+had ended normally, and raises a fresh request that ``clk`` would serve after
+the reset. So the reset sets ``report_q``, which crosses to ``tck``, and the
+``clk`` side stays in ``CLK_REPORT`` and serves nothing until it sees
+``tck``'s echo ``report_ack_q`` high and the request low. ``tck`` echoes the
+report as it sees it. While it sees the report or its echo, ``tck`` drops the
+request of the access in flight and takes no new one, and each of those
+accesses waits in ``TCK_ABANDON`` until the report has gone and then reads
+RESULT 3. The ``tck`` side makes RESULT 3 itself, so ``clk`` never answers an
+old request after a reset, and each access gets at most one acknowledge. A
+second reset that comes while the echo is still high is answered by the same
+echo, which is safe because ``tck`` takes no access through the whole of it.
+
+The response registers (``response_result_q``, ``response_data_q``) have no
+reset, and load only when ``clk`` finishes an access. A reset therefore never
+changes them while an acknowledge that it cut short is still crossing, and
+``tck`` takes either the finished access's own result or, if it sees the
+report first, RESULT 3.
+
+A TAP reset drops the request at once. ``clk`` may still take it, perform it
+and raise and drop the acknowledge within seven ``clk`` cycles, which the TAP
+hides behind the IR and DR scans that a new access needs. The acknowledge
+synchronizer resets to 1 on ``trst_n`` and the report synchronizer too, so
+that ``tck`` waits for the true levels of both before it raises a request.
+
+The STATUS bits take one more handshake of the same kind, kept running all the
 time. ``tck`` raises ``status_request_q`` whenever it has seen the acknowledge
 low. The ``clk`` side loads all seven bits into ``snapshot_q`` in the cycle in
 which it raises ``status_acknowledge_q``, and loads nothing more until the
@@ -279,10 +305,10 @@ reason:
    * - ``clk`` and ``tck`` asynchronous, every path between them bounded to one
        ``clk`` period without clock latency, hold cut
      - The tester's clock has no phase relation to ``clk``. The crossings are
-       the REGACC handshake and the STATUS bits, each into an ``lb_sync`` or a
-       register loaded only after the synchronized handshake says that its
-       source is stable, and the bound keeps that source settled within the
-       two synchronizer stages. Hold has no meaning between unrelated edges.
+       the REGACC handshake, the ``clk`` reset report and its echo, and the
+       STATUS bits, each into an ``lb_sync`` or a register loaded only after
+       the synchronized handshake says that its source is stable, and the
+       bound keeps that source settled within the two synchronizer stages. Hold has no meaning between unrelated edges.
    * - clock gating check of 50 ps setup and 10 ps hold on the datapath gate
      - The latch and the AND of ``lb_clk_gate`` are separate cells and can see
        different clock skew. The flow rewrites the SDC after each stage with

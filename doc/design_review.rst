@@ -6,7 +6,9 @@ only the requirements and the plan. Each finding below is a case they worked
 through and showed to fail. The plan was then fixed, and the table gives the
 fix and the test or run that covers it now. A second review of the plan added
 the rows marked R, and a review of the manufacturing RTL and the constraints
-the rows marked V.
+the rows marked V. The rows marked J are faults of the JTAG bridge that its
+proofs and its reset cases, worked through by hand, showed after the RTL was
+written.
 
 .. list-table::
    :header-rows: 1
@@ -201,3 +203,55 @@ the rows marked V.
        find the two enable bits, and stops the flow when the struct cannot be
        parsed or a field is missing or wider than one bit.
      - ``make synth`` and ``make pnr`` (both builds read their SDC this way)
+   * - J1
+     - An Update-DR is taken while the acknowledge of the access before it is
+       still high (``clk`` slow or stopped), or just before a short ``clk``
+       reset, so its request is not yet up when the reset starts. The reset
+       ends before the request rises, and ``clk`` sees an ordinary request and
+       performs the access with RESULT 0, although it was in flight at the
+       reset.
+     - high
+     - A ``clk`` reset raises a report that ``clk`` holds until ``tck`` has
+       echoed it. ``tck`` abandons the access in flight when it sees the
+       report, and every Update-DR until the report has gone, and makes
+       RESULT 3 itself. The specification gives the bound after which an
+       Update-DR is served again.
+     - ``tap`` and ``tap_meta`` (a short reset right after Update-DR, and one
+       while an update waits for the old acknowledge with ``clk`` stopped; the
+       release swept across an Update-DR), ``regacc`` and ``regacc_meta``
+       (release sweep against the new bound)
+   * - J2
+     - A ``clk`` reset comes less than one ``clk`` period before the ``tck``
+       edge that takes a result whose acknowledge has already crossed. The
+       reset clears the response registers under that edge, so the capture can
+       mix bits of the result and read data with RESULT 3 and zero (RESULT 0
+       and 3 can give RESULT 1 or 2).
+     - high
+     - The response registers have no reset and load only when ``clk``
+       finishes an access. RESULT 3 comes from the ``tck`` side.
+     - ``tap`` and ``tap_meta`` (the reset swept over the last ``clk`` periods
+       before the take, with a check that the response is steady for one
+       ``clk`` period before ``tck`` takes it)
+   * - J3
+     - A TAP reset drops a request that ``clk`` has not yet seen low. ``clk``
+       can take it up to its third edge, performs it and raises and drops the
+       acknowledge by its seventh edge. A new Update-DR within one ``tck``
+       period of that acknowledge raises a request that takes it as its own
+       answer. The ``jtag`` proof needs 8 ``clk`` edges between a TAP reset
+       and the next Update-DR, where the specification said two cycles.
+     - low (a new access needs an IR and a DR scan, about 60 ``tck`` periods)
+     - None in the RTL, because a dropped request that has crossed must still
+       complete, and its payload must stay until ``clk``'s third edge in any
+       design with a two-flop synchronizer. The specification now states the
+       seven edges and the ``tck`` period after them.
+     - ``jtag`` (8 ``clk`` edges after a TAP reset in its harness)
+   * - J4
+     - With ``clk`` about as fast as ``tck``, a ``clk`` reset makes the bridge
+       answer an access with RESULT 3, and a second reset comes before ``clk``
+       has seen the request fall. The bridge answers the old request again,
+       and the next access takes that stale RESULT 3 (outside the
+       specification's ratio of ten).
+     - low
+     - Follows from J1: ``clk`` no longer answers a request after a reset, so
+       every acknowledge belongs to an access that ``clk`` performed.
+     - ``jtag_any_ratio``, not yet run on the changed bridge

@@ -802,10 +802,11 @@ REGACC carries [31:0] DATA, [41:32] ADDR (``paddr[11:2]``), [42] WRITE and
 [44:43] RESULT. Update-DR starts one access with WRITE, ADDR and DATA, unless an
 access is still in flight, in which case the update is ignored. The RESULT
 bits shifted in are ignored. Capture-DR loads RESULT, the WRITE and ADDR of the
-last access, and its read data (zero while busy or when refused), or the
-written data for a write. After a TAP reset the register captures zero. Every
-DR scan passes Update-DR, so each REGACC scan returns the result of the access
-before it and starts the next one (a read of ID is a harmless last access).
+last access, and its read data (zero while busy, when refused or when
+abandoned), or the written data for a write. After a TAP reset the register
+captures zero. Every DR scan passes Update-DR, so each REGACC scan returns the
+result of the access before it and starts the next one (a read of ID is a
+harmless last access).
 While ``clk`` runs at least ten times faster than ``tck``, the next scan
 captures the result when the TAP stays in Run-Test/Idle for three ``tck`` cycles
 after Update-DR before it moves to Select-DR-Scan. Two cycles are enough only
@@ -837,17 +838,31 @@ is only served in a cycle without an APB access phase, so an APB start and a
 JTAG start never reach the start arbitration together: when they meet, the APB
 start is taken and the JTAG start is then refused (RESULT 2).
 
-After a reset of the ``clk`` domain the ``clk`` side accepts no request until it
-has seen the request low, and the reset is reported to ``tck`` so that an access
-that was in flight captures RESULT 3 and is never performed. The report is
-given once the ``clk`` domain is out of reset (the access reads as busy before),
-and a request raised during the reset is answered the same way. An access that was performed
-but whose result had not yet reached ``tck`` can capture RESULT 3 as well, and
-the reset has undone its effect. A reset of the TAP alone drops the request,
-which leaves an access that has already crossed to ``clk`` to complete, or drops
-one that has not, but never performs part of one. This relies on ``clk``
-running, because ``clk`` can still take a dropped request in its next two
-cycles, and a new access after a TAP reset needs an IR scan and a DR scan.
+A reset of the ``clk`` domain raises a report, which passes through ``lb_sync``
+to ``tck`` and stays up until ``tck`` has answered it through ``lb_sync`` and
+the ``clk`` side, out of reset again, sees the request low. The ``clk`` side
+serves no request while its report is up. The access in flight when ``tck``
+sees the report, and every access whose Update-DR comes before ``tck`` has seen
+the report withdrawn, ends with RESULT 3 and is never performed. It reads as
+busy until then. ``tck`` sees the report withdrawn at most 8 ``tck`` periods
+plus 6 ``clk`` periods after ``rst_n`` falls, or 4 ``tck`` periods plus 6
+``clk`` periods after it rises, whichever is later, and an Update-DR that comes
+at least one ``tck`` period after that is served as usual. For example, an
+Update-DR taken while ``rst_n`` is held low reads RESULT 3, and one taken 5
+``tck`` periods plus 6 ``clk`` periods after ``rst_n`` rises is served. An
+access that was performed but whose result had not yet reached ``tck`` can
+capture RESULT 3 as well, and the reset has undone its effect.
+
+A reset of the TAP alone drops the request, which leaves an access that has
+already crossed to ``clk`` to complete, or drops one that has not, but never
+performs part of one. This relies on ``clk`` running. ``clk`` can still take a
+dropped request, and its payload, up to its third rising edge after the drop.
+It then performs the access and raises and drops the acknowledge by its seventh
+rising edge (``lb_acc`` serves it one cycle late when an APB setup phase is in
+the way). The next Update-DR must come more than one ``tck`` period after that
+edge, or the new request can take this acknowledge as its own. A new access
+after a TAP reset needs an IR scan and a DR scan, about 60 ``tck`` periods, so
+at the ratio of ten the bound is far exceeded.
 
 Compressed scan
 ~~~~~~~~~~~~~~~

@@ -1267,9 +1267,8 @@ Known issues
        neighbours clocked at the root of the tree, so the insertion delay
        counts against every output port path.
    * - release 1.0 not declared
-     - The ``lb_mfg`` layout is not finished and the JTAG bridge has two open cases in
-       which an access can be performed or reported against the
-       specification's rules after a ``clk``-domain reset (below).
+     - The ``lb_mfg`` layout is not finished, and the JTAG proofs have not been
+       run on the bridge with the ``clk`` reset report (below).
    * - CI on two cores not measured
      - ``.ci/run`` was timed once on eight cores (see Continuous integration).
        A two-core machine was not available unloaded, so the fit inside two
@@ -1305,45 +1304,22 @@ Known issues
      - PDR did not converge on the window counters, so the capture window is
        proved to depth 56, the first window of a run in the small
        configuration (see Formal proofs).
-   * - JTAG access in flight at a ``clk`` reset
-     - The specification says such an access captures RESULT 3 and is never
-       performed. An Update-DR taken while the acknowledge of the previous
-       access is still high raises its request only after that acknowledge
-       falls, which a ``clk`` reset can make happen after the reset ends. The
-       access is then performed once with a normal result. The ``jtag`` proof
-       checks RESULT 3 only for a request that the reset saw high.
    * - ``jtag`` beyond the time limit
-     - The bounded proof passes to depth 420 in about 20 minutes, beyond the
-       300 s that ``make formal`` gives each proof, so CI stops it undecided
-       and reports it apart. Run it with ``FORMAL_TIMEOUT=1500``.
+     - The bounded proof passed to depth 420 in about 20 minutes on the bridge
+       before the ``clk`` reset report, beyond the 300 s that ``make formal``
+       gives each proof, so CI stops it undecided and reports it apart. Run it
+       with ``FORMAL_TIMEOUT=1500``. It has not been run on the changed bridge.
    * - ``jtag_any_ratio`` fails
-     - With ``clk`` about as fast as ``tck``, an access is in flight, a
-       ``clk`` reset makes the bridge answer it with RESULT 3, and a second
-       ``clk`` reset comes before ``clk`` has seen the request fall. After the
-       second reset the bridge answers the old request again. The next access
-       raises its request while this stale acknowledge is high and captures
-       RESULT 3 although no reset touched it (BMC step 49). In a PDR run of
-       the same harness the next access was then still performed while it
-       read RESULT 3 (step 70). Each access should get its own acknowledge.
-       The bridge is unchanged. At the 10:1 clock ratio ``jtag`` checks the
-       access rules to depth 420 and passes.
-   * - JTAG access after a TAP reset
-     - The specification relies on ``clk`` taking a dropped request in its
-       next two cycles. The ``jtag`` proof needs 8 ``clk`` edges between a TAP
-       reset and the next Update-DR. With 3 it finds a dropped access that
-       ``clk`` performs, and acknowledges, after the next Update-DR has raised
-       its request, so the two can be confused when ``clk`` is much slower
-       than ``tck``.
+     - The harness lets an access read RESULT 3 only when a ``clk`` reset
+       started during it or less than three ``clk`` edges before it. The
+       bridge now also abandons an access whose Update-DR comes before ``tck``
+       has seen the reset report withdrawn, as the specification says, and
+       the proof fails on that rule at step 29 in 2 s. The harness has to
+       follow the specification's rule before the proof says anything about
+       the bridge.
    * - restitching of the X-source chains not done
      - Chain 21 carries the 232 program-table cells next to the waveform output
        cells, so the table's write logic is not observed.
-   * - REGACC result across a ``clk``-domain reset
-     - Found by reasoning, with no test that can show it in two-state
-       simulation. The reset clears the bridge's result and read-data
-       registers at once, and an acknowledge that was already crossing to
-       ``tck`` can let ``tck`` take them as they change, so the capture can mix
-       the access's own result with RESULT 3. The STATUS handshake guards the
-       same case with a second sample, and the REGACC path does not yet.
    * - ``gls_post`` does not use the library's flop and latch models
      - Verilator 5.052 runs the ASAP7 UDP flop models so that a two-flop chain
        shifts in one edge, so ``DFFASRHQNx1``, ``DFFHQx4`` and ``DLLx1`` are

@@ -4,7 +4,7 @@
 // the acknowledge with the result. A clk reset raises a report that clk holds
 // until tck has answered it, and tck ends every access that is in flight or
 // started while it sees the report with RESULT_ABANDONED, so clk never serves
-// one. The STATUS bits cross by a second handshake, in which clk answers each
+// one. The STATUS bits cross by a third handshake, in which clk answers each
 // request with a snapshot of one cycle, so a capture never mixes two cycles.
 module lb_jtag_bridge
   import lb_pkg::*;

@@ -148,12 +148,13 @@ set_false_path -hold -from $pmu_inputs
 # TAP crossings
 # tck comes from the tester and has no phase relation to clk, so the two
 # clocks are asynchronous. The paths between them are the REGACC handshake
-# (request, payload, acknowledge and response) and the STATUS bits, each into
-# an lb_sync flop or into a register that is loaded only after the
-# synchronized handshake says that its source is stable. We bound every one of
-# them to one clk period without clock latency instead of cutting them, which
-# keeps the source stable for the two synchronizer stages before its copy is
-# taken. Hold has no meaning between unrelated edges and is cut.
+# (request, payload, acknowledge and response), the clk reset report and its
+# echo, and the STATUS bits, each into an lb_sync flop or into a register that
+# is loaded only after the synchronized handshake says that its source is
+# stable. We bound every one of them to one clk period without clock latency
+# instead of cutting them, which keeps the source stable for the two
+# synchronizer stages before its copy is taken. Hold has no meaning between
+# unrelated edges and is cut.
 set_clock_groups -asynchronous -allow_paths -group [get_clocks clk] -group [get_clocks tck]
 set_max_delay -ignore_clock_latency $clk_period -from [get_clocks tck] -to [get_clocks clk]
 set_max_delay -ignore_clock_latency $clk_period -from [get_clocks clk] -to [get_clocks tck]
