@@ -242,7 +242,10 @@ specification now asks for three. The field tests with the model on first
 stopped on an assertion of ``lb_pwr`` that expected the outputs safe two edges
 after the abort was sampled, one edge stricter than ABORT_BOUND. It now checks
 that edge only while the model is off, and a second assertion checks the
-bound itself with the model on.
+bound itself with the model on. The APB and JTAG start collision sweep of
+``jtag_start`` lets the two winners overlap by one offset with the model on,
+because a late first flop can serve the JTAG access one cycle later at one
+point of the sweep than at the next.
 
 Formal proofs
 -------------

@@ -24,6 +24,7 @@
     bit apb_won;
     int first_jtag;
     int last_apb;
+    int overlap;
     int latency;
     watchdog_limit = 3_000_000;
     sb.check(CFG.post_enable, 0, "jtag_start needs the build with POST");
@@ -36,10 +37,11 @@
     reset_tap();
     jtag_ir(IR_REGACC);
 
-    // A JTAG start in the first cycles after the release meets the pending POST
+    // A JTAG start in the first cycles in which the bridge serves again after the release
+    // meets the pending POST
     for (int n = 0; n < 3; n++) begin
       int offset;
-      offset = n == 0 ? -20 : n == 1 ? -12 : -6;
+      offset = -SERVED_AFTER_RELEASE - (n == 0 ? 20 : n == 1 ? 12 : 6);
       @(posedge clk);
       #(0.3ns);
       rst_n = 1'b0;
@@ -48,8 +50,7 @@
       fork
         regacc_scan(regacc_request(1'b1, ADDR_CTRL, ctrl), ignored);
         begin
-          @(u_jtag.exit1_dr_entered);
-          wait_cycles(UPDATE_CYCLES + offset);
+          wait_from_update(offset);
           #(0.3ns);
           rst_n = 1'b1;
           reset_release_edge = edge_count + 1;
@@ -128,7 +129,11 @@
       apb_read_check(ADDR_STATUS);
       jtag_status_check(8'h7F);
     end
-    sb.check(last_apb < first_jtag && last_apb >= (latency > 4 ? latency - 14 : -10) && first_jtag <= latency + 8,
+    // With the metastability model on, a late first flop can move the JTAG access one cycle
+    // later at one point than at the next, so the winners may overlap by one offset
+    overlap = $test$plusargs("lb_sync_random") ? 1 : 0;
+    sb.check(last_apb <= first_jtag + overlap && last_apb >= (latency > 4 ? latency - 14 : -10) &&
+             first_jtag <= latency + 8,
              edge_count,
              $sformatf("start collision: APB won up to %0d, JTAG from %0d", last_apb, first_jtag));
     $display("%0d: start collision, JTAG start won from offset %0d", edge_count, first_jtag);

@@ -31,6 +31,23 @@
   // 5 tck plus 6 clk periods, rounded up
   localparam int SERVED_AFTER_RELEASE = 119;
 
+  // A release ahead of Exit1-DR is timed from EARLY_TCK tck periods before it, which is
+  // about EARLY_CYCLES clk cycles
+  localparam int EARLY_TCK = 6;
+  localparam int EARLY_CYCLES = 135;
+
+  // Waits, alongside a REGACC scan, until offset clk cycles after its Update-DR edge
+  task automatic wait_from_update(int offset);
+    if (UPDATE_CYCLES + offset >= 0) begin
+      @(u_jtag.exit1_dr_entered);
+      wait_cycles(UPDATE_CYCLES + offset);
+    end else begin
+      wait (u_jtag.state == SHIFT_DR);
+      repeat (REGACC_W - EARLY_TCK) @(posedge tck);
+      wait_cycles(UPDATE_CYCLES + offset + EARLY_CYCLES);
+    end
+  endtask
+
   // Clk cycles from the Update-DR edge of a JTAG write to the first APB read that returns
   // the new value, to place the collision sweeps around the cycle the write is done in
   task automatic jtag_write_latency(logic [APB_ADDR_W-1:0] addr, output int cycles);
@@ -290,8 +307,7 @@
       fork
         regacc_scan(regacc_request(1'b1, FIRST_CYCLE_TARGET, new_value), ignored);
         begin
-          @(u_jtag.exit1_dr_entered);
-          wait_cycles(UPDATE_CYCLES + offset);
+          wait_from_update(offset);
           #(0.3ns);
           rst_n = 1'b1;
           reset_release_edge = edge_count + 1;
