@@ -27,6 +27,27 @@
   localparam int UPDATE_CYCLES = 22;
   localparam int RESET_HOLD = 60;
 
+  // Clk cycles after the release of a clk-domain reset beyond which an Update-DR is served:
+  // 5 tck plus 6 clk periods, rounded up
+  localparam int SERVED_AFTER_RELEASE = 119;
+
+  // A release ahead of Exit1-DR is timed from EARLY_TCK tck periods before it, which is
+  // about EARLY_CYCLES clk cycles
+  localparam int EARLY_TCK = 6;
+  localparam int EARLY_CYCLES = 135;
+
+  // Waits, alongside a REGACC scan, until offset clk cycles after its Update-DR edge
+  task automatic wait_from_update(int offset);
+    if (UPDATE_CYCLES + offset >= 0) begin
+      @(u_jtag.exit1_dr_entered);
+      wait_cycles(UPDATE_CYCLES + offset);
+    end else begin
+      wait (u_jtag.state == SHIFT_DR);
+      repeat (REGACC_W - EARLY_TCK) @(posedge tck);
+      wait_cycles(UPDATE_CYCLES + offset + EARLY_CYCLES);
+    end
+  endtask
+
   // Clk cycles from the Update-DR edge of a JTAG write to the first APB read that returns
   // the new value, to place the collision sweeps around the cycle the write is done in
   task automatic jtag_write_latency(logic [APB_ADDR_W-1:0] addr, output int cycles);
@@ -268,8 +289,8 @@
     $display("%0d: clk reset sweep, %0d of 61 writes abandoned", edge_count, abandoned);
   endtask
 
-  // The clk-domain reset released at points around the Update-DR edge of a write: a request
-  // raised after the release is served, one raised in reset is abandoned, and the result
+  // The clk-domain reset released at points around the Update-DR edge of a write: an update
+  // taken well after the release is served, one taken in reset is abandoned, and the result
   // always says which
   task automatic regacc_first_cycle();
     logic [31:0] new_value;
@@ -278,7 +299,7 @@
     lb_mfg_regacc_t ignored;
     lb_mfg_regacc_t reply;
     forget_jtag_status();
-    for (int offset = -20; offset <= 50; offset += 2) begin
+    for (int offset = -SERVED_AFTER_RELEASE - 20; offset <= 50; offset += 3) begin
       new_value = fresh_value(CFG.post.grant_timeout, 32'h00FF_FFFF);
       @(posedge clk);
       #(0.3ns);
@@ -286,8 +307,7 @@
       fork
         regacc_scan(regacc_request(1'b1, FIRST_CYCLE_TARGET, new_value), ignored);
         begin
-          @(u_jtag.exit1_dr_entered);
-          wait_cycles(UPDATE_CYCLES + offset);
+          wait_from_update(offset);
           #(0.3ns);
           rst_n = 1'b1;
           reset_release_edge = edge_count + 1;
@@ -304,9 +324,9 @@
                edge_count,
                $sformatf("release %0d cycles from Update-DR: result %0d, register %h", offset,
                          reply.result, rdata));
-      sb.check(offset > -6 || reply.result == RESULT_DONE, edge_count,
+      sb.check(offset >= -SERVED_AFTER_RELEASE || reply.result == RESULT_DONE, edge_count,
                $sformatf("write %0d cycles after the release not served", -offset));
-      sb.check(offset < 2 * UPDATE_CYCLES + 4 || reply.result == RESULT_ABANDONED, edge_count,
+      sb.check(offset <= 0 || reply.result == RESULT_ABANDONED, edge_count,
                $sformatf("write issued in reset (release %0d cycles after Update-DR) served",
                          offset));
       if (reply.result == RESULT_DONE) regs.store(FIRST_CYCLE_TARGET, new_value);
