@@ -183,7 +183,7 @@ seeds.
        toggle counter, and the X reach in Icarus
    * - ``occ``, ``stim``, ``cmp``, ``acc``, ``seq``, ``pwr``, ``tap``, ``decomp``
      - unit testbenches, each against its own model, in weighted and
-       compressed mode
+       compressed mode (``acc`` and ``tap`` share one model of the register map)
    * - ``post_default``
      - the full POST at reset release, 4,096 patterns, every signature, PASS,
        and the run length

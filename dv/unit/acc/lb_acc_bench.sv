@@ -5,6 +5,7 @@
 
 module lb_acc_bench
   import lb_pkg::*;
+  import lb_reg_model_pkg::*;
 #(
     parameter lb_cfg_t CFG = LB_CFG_DEFAULT,
     parameter string NAME = "default",
@@ -14,11 +15,6 @@ module lb_acc_bench
     output int   errors,
     output int   checks
 );
-
-  localparam logic [11:0] A_CTRL = 12'h000;
-  localparam logic [11:0] A_STATUS = 12'h004;
-  localparam logic [11:0] A_ID = 12'h008;
-  localparam logic [11:0] A_SHIFT = 12'h010;
 
   // Cycles a JTAG access may wait for its slot
   localparam int JTAG_WAIT = 8;
@@ -55,9 +51,7 @@ module lb_acc_bench
 
   // Register model, one word per RW address
   logic       [31:0] model_word   [int];
-  logic       [31:0] impl_mask    [int];
   int                rw_addresses [$];
-  lb_prog_t          all_ones;
 
   lb_acc #(
       .CFG(CFG)
@@ -101,109 +95,11 @@ module lb_acc_bench
     if (!ok) error(text);
   endtask
 
-  // Register word as laid out in the register table
-  function automatic logic [31:0] spec_word(lb_prog_t p, logic irq_en, int addr);
-    logic [31:0] w;
-    int k;
-    int s;
-    int b;
-    w = '0;
-    case (addr)
-      'h000: begin
-        w[1] = p.period_enable;
-        w[2] = irq_en;
-      end
-      'h010: begin
-        w[8:0]   = p.shift_len;
-        w[20:16] = p.shift_div;
-      end
-      'h014: begin
-        w[7:0]   = p.window;
-        w[9:8]   = p.core_pulses;
-        w[11:10] = p.half_pulses;
-        w[15:12] = p.stagger;
-        w[19:16] = p.se_lead;
-        w[23:20] = p.se_trail;
-        w[27:24] = p.se_settle;
-        w[31:28] = p.so_release;
-      end
-      'h018: begin
-        w[15:0]  = p.patterns;
-        w[19:16] = p.intervals;
-      end
-      'h01C: w[3:0] = p.hold_density;
-      'h020: w = p.hold_enable;
-      'h024: w = {p.run_length[1], p.run_length[0]};
-      'h028: w = {p.run_length[3], p.run_length[2]};
-      'h02C: begin
-        w[7:0]  = p.rereset;
-        w[15:8] = p.iso_hold;
-      end
-      'h030: w[23:0] = p.grant_timeout;
-      'h034: w[23:0] = p.retry_delay;
-      'h038: w[15:0] = p.timer_prescale;
-      'h03C: w = p.timer_period;
-      'h040: w[0] = p.compressed;
-      'h044: w = p.compactor_mask;
-      default: begin
-        if (addr >= 'h100 && addr < 'h140) begin
-          k = (addr - 'h100) / 8;
-          w = (addr % 8 == 4) ? p.seed[k][63:32] : p.seed[k][31:0];
-        end else if (addr >= 'h140 && addr < 'h160) begin
-          k = (addr - 'h140) / 4;
-          w[15:0] = p.hold_seed[k];
-        end else if (addr >= 'h160 && addr < 'h180) begin
-          k = (addr - 'h160) / 4;
-          w = p.x_mask[k];
-        end else if (addr >= 'h180 && addr < 'h1C0) begin
-          s = (addr - 'h180) / 16;
-          b = ((addr - 'h180) % 16) / 4;
-          if (b < 3) w = p.weight_plane[s][b];
-        end else if (addr >= 'h200 && addr < 'h240) begin
-          k = (addr - 'h200) / 8;
-          w = (addr % 8 == 4) ? p.golden[k][63:32] : p.golden[k][31:0];
-        end
-      end
-    endcase
-    return w;
-  endfunction
-
-  function automatic logic [31:0] status_word(lb_status_t st);
-    logic [31:0] w;
-    w        = '0;
-    w[0]     = st.busy;
-    w[1]     = st.done;
-    w[2]     = st.pass;
-    w[3]     = st.fail;
-    w[4]     = st.aborted;
-    w[5]     = st.timeout;
-    w[6]     = st.lock;
-    w[7]     = st.missed_tick;
-    w[8]     = st.post_pending;
-    w[10:9]  = st.source;
-    w[15:12] = st.err;
-    w[23:16] = st.fail_map;
-    return w;
-  endfunction
-
-  function automatic bit is_rw(int addr);
-    return model_word.exists(addr);
-  endfunction
-
-  function automatic bit is_sig(int addr);
-    return CFG.mfg && addr >= 'h300 && addr < 'h340 && addr % 4 == 0;
-  endfunction
-
-  function automatic bit is_mapped(int addr);
-    return is_rw(addr) || addr == 'h004 || addr == 'h008 || is_sig(addr);
-  endfunction
-
   function automatic logic [31:0] expected_read(int addr);
-    if (is_rw(addr)) return model_word[addr];
-    if (is_sig(addr))
-      return (addr % 8 == 4) ? model_sig[(addr-'h300)/8][63:32] : model_sig[(addr-'h300)/8][31:0];
-    if (addr == 'h004) return status_word(status);
-    if (addr == 'h008) return {16'h4C42, 8'h01, 7'b0, CFG.mfg};
+    if (is_rw(CFG, addr)) return model_word[addr];
+    if (is_sig(CFG, addr)) return sig_word(model_sig[(addr-A_SIG)/8], addr);
+    if (addr == A_STATUS) return status_word(status);
+    if (addr == A_ID) return id_word(CFG);
     return '0;
   endfunction
 
@@ -213,7 +109,7 @@ module lb_acc_bench
 
   task automatic reset_model();
     foreach (rw_addresses[i])
-      model_word[rw_addresses[i]] = spec_word(CFG.post, 1'b0, rw_addresses[i]);
+      model_word[rw_addresses[i]] = reset_word(CFG, rw_addresses[i]);
     foreach (model_sig[k]) model_sig[k] = '0;
   endtask
 
@@ -229,12 +125,12 @@ module lb_acc_bench
   task automatic check_prog(string where);
     foreach (rw_addresses[i]) begin
       checks++;
-      if (spec_word(prog, irq_enable, rw_addresses[i]) !== model_word[rw_addresses[i]])
+      if (prog_word(prog, irq_enable, rw_addresses[i]) !== model_word[rw_addresses[i]])
         error($sformatf(
               "%s: register %03h holds %08h, expected %08h",
               where,
               rw_addresses[i],
-              spec_word(
+              prog_word(
                   prog, irq_enable, rw_addresses[i]
               ),
               model_word[rw_addresses[i]]
@@ -282,7 +178,7 @@ module lb_acc_bench
 
     // Expected response from the register table and the APB rules
     is_start = write && a == 'h000 && strb[0] && wdata[0];
-    expect_err = !is_mapped(a) || (write && busy && a != 'h000) || (is_start && !apb_start_ok);
+    expect_err = !is_mapped(CFG, a) || (write && busy && a != 'h000) || (is_start && !apb_start_ok);
     accept = write && !expect_err;
     rdata = apb_rsp.prdata;
     err = apb_rsp.pslverr;
@@ -294,10 +190,10 @@ module lb_acc_bench
           a,
           expect_err
           ));
-    if (!write && is_mapped(a))
+    if (!write && is_mapped(CFG, a))
       check(apb_rsp.prdata === expected_read(a), $sformatf(
             "read %03h gave %08h, expected %08h", a, apb_rsp.prdata, expected_read(a)));
-    if (!write && !is_mapped(a))
+    if (!write && !is_mapped(CFG, a))
       check(apb_rsp.prdata === '0, $sformatf("unmapped read %03h gave %08h", a, apb_rsp.prdata));
     check(apb_start === (accept && is_start), $sformatf("apb_start %b on %03h", apb_start, a));
     check(clear_done === (accept && a == 'h004 && strb[0] && wdata[1]), $sformatf(
@@ -306,12 +202,12 @@ module lb_acc_bench
           "clear_missed %b", clear_missed));
 
     @(posedge clk);
-    if (accept && is_rw(a))
+    if (accept && is_rw(CFG, a))
       model_word[a] = (model_word[a] & ~(strobe_bits(
           strb
-      ) & impl_mask[a])) | (wdata & strobe_bits(
+      ) & rw_mask(a))) | (wdata & strobe_bits(
           strb
-      ) & impl_mask[a]);
+      ) & rw_mask(a));
     #1;
     idle();
     if (accept && is_start) begin
@@ -418,15 +314,15 @@ module lb_acc_bench
     end else if (!served) begin
       error($sformatf("JTAG access to %03h not served in %0d cycles", a, JTAG_WAIT));
     end else begin
-      expect_err = !is_mapped(a) || (write && busy && a != 'h000);
+      expect_err = !is_mapped(CFG, a) || (write && busy && a != 'h000);
       check(jtag_error === expect_err, $sformatf(
             "JTAG %s %03h error %b, expected %b", write ? "write" : "read", a, jtag_error, expect_err));
-      if (!write && is_mapped(a))
+      if (!write && is_mapped(CFG, a))
         check(jtag_rdata === expected_read(a), $sformatf(
               "JTAG read %03h gave %08h, expected %08h", a, jtag_rdata, expected_read(a)));
       @(posedge clk);
-      if (write && !expect_err && is_rw(a))
-        model_word[a] = (model_word[a] & ~impl_mask[a]) | (wdata & impl_mask[a]);
+      if (write && !expect_err && is_rw(CFG, a))
+        model_word[a] = (model_word[a] & ~rw_mask(a)) | (wdata & rw_mask(a));
     end
     #1;
     jtag_valid = 1'b0;
@@ -496,22 +392,9 @@ module lb_acc_bench
     done = 1'b0;
     errors = 0;
     checks = 0;
-    all_ones = '1;
 
     // Register table
-    rw_addresses.push_back('h000);
-    for (int addr = 'h010; addr <= 'h03C; addr += 4) rw_addresses.push_back(addr);
-    for (int addr = 'h100; addr < 'h180; addr += 4) rw_addresses.push_back(addr);
-    for (int s = 0; s < 4; s++)
-    for (int b = 0; b < 3; b++) rw_addresses.push_back('h180 + 16 * s + 4 * b);
-    for (int addr = 'h200; addr < 'h240; addr += 4) rw_addresses.push_back(addr);
-    if (CFG.mfg) begin
-      rw_addresses.push_back('h040);
-      rw_addresses.push_back('h044);
-    end
-    foreach (rw_addresses[i])
-    impl_mask[rw_addresses[i]] = spec_word(all_ones, 1'b1, rw_addresses[i]);
-    impl_mask['h000][0] = 1'b0;
+    for (int addr = 0; addr < 'h1000; addr += 4) if (is_rw(CFG, addr)) rw_addresses.push_back(addr);
 
     // Reset with an access phase pending, then a write in the first cycle after release
     idle();
@@ -601,7 +484,7 @@ module lb_acc_bench
     // Writes to unmapped and read-only addresses
     for (int i = 0; i < 200; i++) begin
       a = $urandom_range(0, 'hFFF);
-      if (!is_rw(a)) write(12'(a), $urandom, 4'($urandom));
+      if (!is_rw(CFG, a)) write(12'(a), $urandom, 4'($urandom));
     end
     write(A_ID, $urandom, 4'hF);
     read_check(A_ID);

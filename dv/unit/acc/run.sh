@@ -28,7 +28,8 @@ timeout 600 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style
   --coverage-line --coverage-expr --coverage-user "$root/dv/coverage.vlt" \
   -Mdir "$build/obj" --top-module lb_acc_tb \
   "$root/rtl/lb_pkg.sv" "$root/rtl/lb_const_pkg.sv" "$root/rtl/lb_acc.sv" \
-  "$unit/lb_acc_bench.sv" "$unit/lb_acc_tb.sv" >"$build/verilator_build.log" 2>&1 \
+  "$root/dv/unit/lb_reg_model_pkg.sv" "$unit/lb_acc_bench.sv" "$unit/lb_acc_tb.sv" \
+  >"$build/verilator_build.log" 2>&1 \
   || fail "Verilator build failed, see $build/verilator_build.log"
 timeout 60 "$build/obj/Vlb_acc_tb" +verilator+quiet | tee "$build/sim.log"
 status=$?

@@ -4,6 +4,7 @@
 
 module lb_tap_tb
   import lb_pkg::*;
+  import lb_reg_model_pkg::*;
   import lb_tap_model_pkg::*;
 ;
 
@@ -268,8 +269,7 @@ module lb_tap_tb
     if (is_rw(CFG, addr)) return model_word[addr];
     if (addr == A_STATUS) return status_word(status);
     if (addr == A_ID) return id_word(CFG);
-    if (is_sig(CFG, addr))
-      return (addr % 8 == 4) ? model_sig[(addr-A_SIG)/8][63:32] : model_sig[(addr-A_SIG)/8][31:0];
+    if (is_sig(CFG, addr)) return sig_word(model_sig[(addr-A_SIG)/8], addr);
     return '0;
   endfunction
 

@@ -22,6 +22,7 @@ if ! timeout 900 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-
   "${root}/rtl/lb_tap.sv" \
   "${root}/rtl/lb_jtag_bridge.sv" \
   "${root}/rtl/lb_acc.sv" \
+  "${root}/dv/unit/lb_reg_model_pkg.sv" \
   "${here}/lb_tap_model_pkg.sv" \
   "${here}/lb_tap_jtag_bfm.sv" \
   "${here}/lb_tap_tb.sv" >"${build}/build.log" 2>&1; then
