@@ -65,22 +65,14 @@ module lb_xcheck_tb;
     return {state[MISR_W-2:0], 1'b0} ^ (state[MISR_W-1] ? MISR_POLY : '0) ^ spread;
   endfunction
 
-  // Both clocks come from one process, so their rising edges share a time step
-  initial begin
-    clk = 1'b0;
-    clk_half = 1'b0;
-    edge_count = '0;
-    forever begin
-      #(HALF_PERIOD);
-      edge_count = edge_count + 1;
-      clk_half = edge_count[0];
-      clk = 1'b1;
-      #(HALF_PERIOD);
-      clk = 1'b0;
-    end
-  end
-
-  always @(posedge clk) half_phase <= !edge_count[0];
+  lb_tb_clock #(
+      .HALF_PERIOD(HALF_PERIOD)
+  ) u_clock (
+      .clk       (clk),
+      .clk_half  (clk_half),
+      .half_phase(half_phase),
+      .edge_count(edge_count)
+  );
 
   // Design netlist and CUT
   assign cut_req = cut_req_bits;

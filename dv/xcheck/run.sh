@@ -24,7 +24,7 @@ awk '/^  localparam lb_(prog|cfg)_t LB_/ {skip = 1}
 grep -E '^(package|endpackage)|_POLY = ' rtl/lb_const_pkg.sv > "$build/lb_const_pkg_icarus.sv"
 iverilog -g2012 -I dv/xcheck -o "$build/xcheck.vvp" -s lb_xcheck_tb "$build/lb_pkg_icarus.sv" \
   "$build/lb_const_pkg_icarus.sv" \
-  "${cut_files[@]}" "$build/lb_xcheck_field.v" dv/xcheck/lb_xcheck_tb.sv \
+  "${cut_files[@]}" "$build/lb_xcheck_field.v" dv/tb/lb_tb_clock.sv dv/xcheck/lb_xcheck_tb.sv \
   > "$build/iverilog.log" 2>&1 || { tail -20 "$build/iverilog.log"; echo FAIL; exit 1; }
 
 # vvp reports the $finish after the result line
