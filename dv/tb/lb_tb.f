@@ -9,6 +9,7 @@ dv/tb/lb_tb_checks.sv
 dv/tb/lb_tb_timing_checks.sv
 dv/tb/lb_tb_cover.sv
 dv/tb/lb_tb_top.sv
++incdir+dv/tb
 +incdir+dv/netlist
 +incdir+dv/toggle
 dv/netlist/lb_tb_pattern_log.sv
