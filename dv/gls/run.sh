@@ -34,7 +34,7 @@ if verilator --binary --timing --assert -j 2 --build-jobs 2 --no-sched-zero-dela
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" --x-initial unique --x-assign unique \
     -Wno-fatal -Wno-lint -Wno-style \
     --timescale 1ns/10ps --top-module lb_gls_top \
-    -Mdir "$build/post" -o lb_gls_post +incdir+dv/gls \
+    -Mdir "$build/post" -o lb_gls_post +incdir+dv/gls +incdir+dv/tb \
     rtl/lb_pkg.sv rtl/lb_const_pkg.sv -f dv/cut/lb_tb_cut.f \
     dv/tb/lb_tb_model_pkg.sv dv/tb/lb_tb_sb_pkg.sv dv/tb/lb_tb_clock.sv \
     dv/tb/lb_tb_apb_bfm.sv dv/tb/lb_tb_pmu.sv dv/tb/lb_tb_checks.sv \
