@@ -195,7 +195,7 @@ seeds.
    * - ``acc``
      - ``lb_acc`` against a register model, with the default configuration, a
        POST program that differs in every field, and that program in the
-       manufacturing build
+       manufacturing build (``acc`` and ``tap`` share the register model)
    * - ``seq``
      - ``lb_seq`` in a POST, a manufacturing and a failing-POST build side by
        side
