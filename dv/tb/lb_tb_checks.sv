@@ -14,7 +14,8 @@ module lb_tb_checks
     input logic        [STIM_W-1:0] stim_in,
     input logic        [STIM_W-1:0] stim_out,
     input int unsigned              window_pulses,
-    input logic                     pmu_req = 1'b0
+    input logic                     pmu_req = 1'b0,
+    input logic                     pmu_gnt = 1'b1
 );
 
   int unsigned failures = 0;
@@ -70,8 +71,11 @@ module lb_tb_checks
     fail($sformatf(
          "isolation off with test mode %b and CUT reset %b", cut_req.test_mode, cut_req.rst_n));
 
-  // From the grant (isolation on with the request high) until the CUT leaves its re-reset,
-  // once per request. A testbench that leaves pmu_req open does without this check.
+  // From the grant (isolation on with the request and the grant pin high) until the CUT leaves
+  // its re-reset, once per request. A testbench that leaves pmu_req open does without this
+  // check. The grant pin is needed because isolation can already be on when the request
+  // rises, in a run that takes over the release after a reset, and a run that ends before
+  // its grant does not re-reset the CUT.
   logic guarded;
   logic guard_reset_seen;
   logic guard_spent;
@@ -90,7 +94,7 @@ module lb_tb_checks
     end else if (guard_spent) begin
       guard_spent <= pmu_req;
     end else begin
-      guarded <= pmu_req && iso_active;
+      guarded <= pmu_req && pmu_gnt && iso_active;
     end
   end
 
