@@ -37,7 +37,9 @@ clock unit, a PMU model and an APB bus-functional model.
   line by line against a separate Python and galois implementation.
 - The scoreboard compares every CUT control output in every cycle of a run and
   ``si`` at every shift with the model, and each interval signature when the
-  design produces it (``u_core.sig_valid``).
+  design produces it (``u_core.sig_valid``). It has no model of the CUT release
+  after a reset or a refused POST, so ``release_cases`` codes the rules of the
+  specification for it in the test.
 - Concurrent checks (``lb_tb_checks``, ``lb_tb_timing_checks``) hold in every
   test: the launch-to-capture interval is one period of the capturing domain,
   scan enable is steady from the first to the last capture pulse, no CUT clock
@@ -234,6 +236,12 @@ seeds.
        against the other sources, and resets during a pending POST
    * - ``lock_cases_refused``
      - the fail lock on a build whose POST program the check refuses
+   * - ``release_cases``, ``release_cases_refused``
+     - the CUT release after a reset and after a refused POST: EXIT written
+       in the CUT reset and in the isolation hold, with the new end before,
+       at and after the cycle that follows the write, runs that take the
+       release over and then complete, time out or are aborted before the
+       grant, and periodic starts in the cycle of a program write
    * - ``xcheck``
      - no X reaches the MISR in 4-state simulation
    * - ``netlist_sig_default``, ``netlist_sig_mixed``, ``xreach``

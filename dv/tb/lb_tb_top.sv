@@ -106,7 +106,8 @@ module lb_tb_top;
       .stim_in      (stim_in),
       .stim_out     (stim_out),
       .window_pulses(window_pulses),
-      .pmu_req      (pmu_req)
+      .pmu_req      (pmu_req),
+      .pmu_gnt      (pmu_gnt)
   );
 
   // Shift and capture timing against the program of the run
@@ -183,6 +184,7 @@ module lb_tb_top;
   `include "reset_cases.svh"
   `include "netlist_run.svh"
   `include "periodic_ends.svh"
+  `include "release_cases.svh"
 
   initial begin
     string name;
@@ -212,6 +214,7 @@ module lb_tb_top;
       "reset_cases", "reset_cases_post": reset_cases();
       "netlist_run": netlist_run();
       "periodic_ends": periodic_ends();
+      "release_cases", "release_cases_refused": release_cases();
       default: begin
         sb.error(edge_count, $sformatf("unknown test %s", name));
       end
