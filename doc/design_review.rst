@@ -6,7 +6,8 @@ only the requirements and the plan. Each finding below is a case they worked
 through and showed to fail. The plan was then fixed, and the table gives the
 fix and the test or run that covers it now. A second review of the plan added
 the rows marked R, and a review of the manufacturing RTL and the constraints
-the rows marked V.
+the rows marked V. The row marked T was found by a test against the
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -201,3 +202,14 @@ the rows marked V.
        find the two enable bits, and stops the flow when the struct cannot be
        parsed or a field is missing or wider than one bit.
      - ``make synth`` and ``make pnr`` (both builds read their SDC this way)
+   * - T1
+     - The text on the CUT release after a reset gave no exact cycle for an
+       EXIT write during the release, nor for a phase that starts again after
+       a run ended before its grant. ``release_cases`` read it one way and the
+       block ended both phases one cycle later.
+     - low
+     - The specification now gives the cycles. An EXIT write in cycle W ends
+       the phase in progress in cycle max(P + n, W + 2), where P + n is the
+       cycle of the usual rule with the new count, and a phase that starts
+       again counts from the cycle after DONE.
+     - ``release_cases``, ``release_cases_refused``

@@ -689,20 +689,31 @@ DONE. BUSY stays set in that time. A periodic run that is aborted or times
 out is not retried until the next periodic start.
 
 When ``CFG.post_enable`` is clear, the CUT is released at reset release with
-the exit timing. ``cut_req.rst_n`` rises RERESET cycles after the first cycle
-in which the internal reset (``rst_n`` after its two-flop synchronizer) is
-released, and isolation turns off ISO_HOLD cycles later. A POST that the
-configuration check refuses is followed by the same release, with isolation
-kept on by the fail lock. BUSY is clear during either release, so software can
-meet it in two ways:
+the exit timing. The release has two phases. The CUT reset is counted from the
+first cycle in which the internal reset (``rst_n`` after its two-flop
+synchronizer) is released (cycle E), and ``cut_req.rst_n`` rises in cycle
+E + RERESET. The isolation hold starts in that cycle, and isolation turns off
+ISO_HOLD cycles later. A POST that the configuration check refuses is followed
+by the same release, with isolation kept on by the fail lock. That release
+starts in the cycle after the one in which DONE is set and BUSY clears, so
+with DONE in cycle D, E = D + 1. BUSY is clear during either release, so
+software can meet it in two ways:
 
-- RERESET and ISO_HOLD are read in every cycle of the release. A write of EXIT
-  moves the end of the phase in progress to the new count, or to the cycle
-  after the write when the new count has already passed.
+- RERESET and ISO_HOLD are read in every cycle of the release. EXIT loads at
+  the edge that ends the access phase of its write (cycle W), so the new count
+  is read from cycle W + 1, and the output of a phase changes one edge after
+  the count that ends it is read. A phase that starts in cycle P and has not
+  ended by cycle W + 1 therefore ends in cycle max(P + n, W + 2) for a new
+  count n, in which ``cut_req.rst_n`` rises or isolation turns off. For
+  example, with RERESET 16 a write of RERESET 10 in cycle E + 13 raises
+  ``cut_req.rst_n`` in E + 15, and a write of RERESET 20 in the same cycle
+  raises it in E + 20.
 - A run whose configuration check passes before the release ends takes it
   over. A CUT still in reset stays in reset until cycle 0 of the run, and
   isolation stays on into the run. If the run ends before its grant is taken,
-  the phase that it interrupted starts again from its first cycle.
+  the phase that it interrupted starts again in cycle D + 1, counted like the
+  release after a refused POST. A run started in the CUT reset that times out
+  with DONE in cycle D thus raises ``cut_req.rst_n`` in D + 1 + RERESET.
 
 Fail lock
 ~~~~~~~~~

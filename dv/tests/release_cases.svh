@@ -40,10 +40,10 @@
   endfunction
 
   // The scoreboard has no model of the release, so the rule is coded here. Both counts are
-  // read in every cycle of the release, so a write in cycle a counts from cycle a + 1. The
-  // CUT reset rises in the first cycle c with c >= first + RERESET, and isolation turns off
-  // in the first cycle c with c >= rise + ISO_HOLD. A count that has already passed gives
-  // the cycle after the write.
+  // read in every cycle of the release, and an output follows the counts read in the cycle
+  // before it. A write in access cycle a is read from cycle a + 1, so it can move an output
+  // from cycle a + 2 on. The CUT reset rises in the first cycle c with c >= first + RERESET,
+  // and isolation turns off in the first cycle c with c >= rise + ISO_HOLD.
   function automatic void release_expected(longint unsigned first, logic [EXIT_W-1:0] rereset,
                                            logic [EXIT_W-1:0] iso_hold,
                                            lb_tb_exit_write_t writes[$],
@@ -54,7 +54,7 @@
     n = 0;
     c = first;
     for (int i = 0; i < 2000; i++) begin
-      while (n < writes.size() && writes[n].access < c) begin
+      while (n < writes.size() && writes[n].access + 1 < c) begin
         rereset = writes[n].rereset;
         iso_hold = writes[n].iso_hold;
         n++;
@@ -64,7 +64,7 @@
     end
     cut_rise = c;
     for (int i = 0; i < 2000; i++) begin
-      while (n < writes.size() && writes[n].access < c) begin
+      while (n < writes.size() && writes[n].access + 1 < c) begin
         rereset = writes[n].rereset;
         iso_hold = writes[n].iso_hold;
         n++;
@@ -111,7 +111,7 @@
     if (!CFG.post_enable) return;
     write_at(reset_release_edge, ADDR_CTRL, 32'(1 << CTRL_IRQ_EN));
     sb.irq_enable = 1'b1;
-    first = reset_release_edge + refused_done_offset;
+    first = reset_release_edge + refused_done_offset + 1;
   endtask
 
   // Refused POST over: STATUS and the lock as they read from its DONE on
@@ -133,9 +133,8 @@
                        fail_lock));
   endtask
 
-  // The release after a refused POST is counted from its DONE, the first cycle with BUSY
-  // clear, like the first cycle after a reset. Later rounds place their writes from the
-  // offset of DONE measured here and check it again.
+  // The release after a refused POST starts in the cycle after its DONE. Later rounds place
+  // their writes from the offset of DONE measured here and check it again.
   task automatic calibrate_refused();
     longint done;
     longint unsigned first;
@@ -152,7 +151,7 @@
     refused_done_offset = longint'(done) - longint'(reset_release_edge);
     $display("%0d: refused POST: DONE %0d cycles after the reset release", edge_count,
              refused_done_offset);
-    first = longint'(done);
+    first = longint'(done) + 1;
     refused_post_over();
     release_expected(first, CFG.post.rereset, CFG.post.iso_hold, none, cut_rise, iso_off);
     check_release("release after the refused POST", first, reset_release_edge,
@@ -205,7 +204,7 @@
                              write.rereset, write.iso_hold, write.access - first,
                              cut_rise - first, iso_off - first));
     if (CFG.post_enable) begin
-      check_refused_done(first);
+      check_refused_done(first - 1);
       iso_off = NEVER;
     end
     check_release($sformatf("EXIT written in the %s", in_hold ? "isolation hold" : "CUT reset"),
@@ -317,7 +316,8 @@
       return;
     end
 
-    // Ended before the grant: the phase that was interrupted starts again from DONE
+    // Ended before the grant: the phase that was interrupted starts again in the cycle after
+    // DONE
     if (run_end == END_TIMEOUT) begin
       done = request + prog.grant_timeout + 1;
       until_edge(done + 2);
@@ -336,9 +336,10 @@
              edge_count, $sformatf("%s: DONE in cycle %0d, expected %0d", what, found, done));
     if (in_hold) begin
       restart_rise = cut_rise;
-      restart_off = done + write.iso_hold;
+      restart_off = done + 1 + write.iso_hold;
     end else begin
-      release_expected(done, write.rereset, write.iso_hold, none, restart_rise, restart_off);
+      release_expected(done + 1, write.rereset, write.iso_hold, none, restart_rise,
+                       restart_off);
     end
     if (CFG.post_enable) restart_off = NEVER;
     $display("%0d: DONE at +%0d, expected CUT reset rise +%0d, isolation off +%0d", edge_count,
