@@ -1400,26 +1400,6 @@ Known issues
        ``tck`` can let ``tck`` take them as they change, so the capture can mix
        the access's own result with RESULT 3. The STATUS handshake guards the
        same case with a second sample, and the REGACC path does not yet.
-   * - ``release_cases`` and ``release_cases_refused`` fail
-     - Two points of the CUT release differ by one cycle. An EXIT write in
-       the release takes effect a cycle late. On the build without POST
-       (seed 21) the release starts in cycle E, the reset release edge, with
-       RERESET 16. EXIT written with RERESET 10 in the access cycle E + 13
-       should raise ``cut_req.rst_n`` in E + 14, the cycle after the write,
-       and it rises in E + 15. RERESET 3 written in E + 2 should end the reset
-       in E + 3 and ends it in E + 4, and ISO_HOLD writes in the isolation hold
-       behave the same. A phase that starts again after a run ended before its
-       grant is counted from the cycle after DONE. A run started in the CUT
-       reset with EXIT 75/75 timed out with DONE in cycle D, and
-       ``cut_req.rst_n`` rose in D + 76 where the test expects D + 75. The
-       release after a refused POST is counted the same way (seed 22: DONE
-       17 cycles after the reset release, ``cut_req.rst_n`` 17 cycles after
-       DONE with RERESET 16). The specification gives no cycle for the start
-       of these two phases, and the test counts them from DONE, the first cycle
-       with BUSY clear, like the release from the first cycle after a reset.
-       Either the RTL or the specification is to be changed. Apart from these
-       two points, the runs that take the release over and the periodic
-       starts that meet a program write pass on seeds 1 to 5, 21 and 22.
    * - ``gls_post`` does not use the library's flop and latch models
      - Verilator 5.052 runs the ASAP7 UDP flop models so that a two-flop chain
        shifts in one edge, so ``DFFASRHQNx1``, ``DFFHQx4`` and ``DLLx1`` are

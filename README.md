@@ -231,13 +231,6 @@ the cause split of the undetected faults.
   `make mutants` has been run since.
 - That change removed the old text of mutants m15, m24, m26, m28 and m31, so
   `make mutants` fails on them until `make mutants-draw` replaces them.
-- `release_cases` and `release_cases_refused` fail by one cycle on the CUT
-  release after a reset. An EXIT write in the release takes effect a cycle
-  late (a count that has passed ends the phase two cycles after the access
-  phase, not in the cycle after the write), and a phase that starts again
-  after a run ended before its grant, like the release after a refused POST,
-  is counted from the cycle after DONE where the test counts from DONE, a
-  cycle that the specification does not state.
 - The gate-level POST in Verilator uses behavioural models of the ASAP7 flops
   and latch, because Verilator runs the library's UDP models with a
   race between flops. The Icarus reset test uses the library's own models.
