@@ -8,7 +8,8 @@ fix and the test or run that covers it now. A second review of the plan added
 the rows marked R, and a review of the manufacturing RTL and the constraints
 the rows marked V. The rows marked J are faults of the JTAG bridge that its
 proofs and its reset cases, worked through by hand, showed after the RTL was
-written.
+written. The row marked T was found by a test against the
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -255,3 +256,14 @@ written.
      - Follows from J1: ``clk`` no longer answers a request after a reset, so
        every acknowledge belongs to an access that ``clk`` performed.
      - ``jtag_any_ratio``, not yet run on the changed bridge
+   * - T1
+     - The text on the CUT release after a reset gave no exact cycle for an
+       EXIT write during the release, nor for a phase that starts again after
+       a run ended before its grant. ``release_cases`` read it one way and the
+       block ended both phases one cycle later.
+     - low
+     - The specification now gives the cycles. An EXIT write in cycle W ends
+       the phase in progress in cycle max(P + n, W + 2), where P + n is the
+       cycle of the usual rule with the new count, and a phase that starts
+       again counts from the cycle after DONE.
+     - ``release_cases``, ``release_cases_refused``

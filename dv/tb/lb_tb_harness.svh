@@ -86,7 +86,8 @@
       .stim_in      (stim_in),
       .stim_out     (stim_out),
       .window_pulses(window_pulses),
-      .pmu_req      (pmu_req)
+      .pmu_req      (pmu_req),
+      .pmu_gnt      (pmu_gnt)
   );
 
   // Shift and capture timing against the program of the run

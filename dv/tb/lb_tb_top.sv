@@ -57,6 +57,7 @@ module lb_tb_top;
   `include "reset_cases.svh"
   `include "netlist_run.svh"
   `include "periodic_ends.svh"
+  `include "release_cases.svh"
 
   initial begin
     string name;
@@ -86,6 +87,7 @@ module lb_tb_top;
       "reset_cases", "reset_cases_post": reset_cases();
       "netlist_run": netlist_run();
       "periodic_ends": periodic_ends();
+      "release_cases", "release_cases_refused": release_cases();
       default: begin
         sb.error(edge_count, $sformatf("unknown test %s", name));
       end
