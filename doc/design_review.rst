@@ -91,7 +91,8 @@ written.
      - After a ``clk``-domain reset the bridge waits for the request to go low
        before it accepts one, and a reset event crosses to ``tck`` so that the
        TAP reports the access as abandoned.
-     - ``tap`` (reset at each handshake phase), ``regacc``
+     - ``tap`` (reset at each handshake phase), ``regacc``, proof
+       ``jtag_periodic``
    * - DR9
      - An abort misses setup on the first edge, and the half enable may change
        only on half-rate edges, so it drops in cycle 5. Any extra register on
@@ -244,7 +245,9 @@ written.
        complete, and its payload must stay until ``clk``'s third edge in any
        design with a two-flop synchronizer. The specification now states the
        seven edges and the ``tck`` period after them.
-     - ``jtag`` (8 ``clk`` edges after a TAP reset in its harness)
+     - Not covered below the ratio of ten, because ``jtag_any_ratio``, which
+       assumes the bound, fails first on its RESULT 3 rule. In ``jtag`` and
+       ``jtag_periodic`` the IR scan leaves at least 110 ``clk`` edges.
    * - J4
      - With ``clk`` about as fast as ``tck``, a ``clk`` reset makes the bridge
        answer an access with RESULT 3, and a second reset comes before ``clk``
@@ -254,4 +257,4 @@ written.
      - low
      - Follows from J1: ``clk`` no longer answers a request after a reset, so
        every acknowledge belongs to an access that ``clk`` performed.
-     - ``jtag_any_ratio``, not yet run on the changed bridge
+     - Not covered: ``jtag_any_ratio`` fails first on its RESULT 3 rule.

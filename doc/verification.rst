@@ -329,27 +329,31 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
      - Each Update-DR that is taken (the capture would not read BUSY) gives
        at most one access on the ``lb_acc`` port. A result of done or refused
        means the access was performed exactly once. RESULT 3 comes only after
-       a ``clk`` reset during the access, or when the access began in one or
-       within three ``clk`` edges of its end, and an access whose request a
-       reset saw high reads RESULT 3 and is never performed.
+       a ``clk`` reset during the access, or when the Update-DR came during
+       one or within 5 ``tck`` edges of its end, and an access whose request
+       a reset saw high reads RESULT 3 and is never performed.
      - ``lb_fv_jtag``: ``lb_jtag_bridge`` with its ``lb_tap``, with ``tck``
        and ``clk`` as two clocks (``multiclock on``), free ``tms``, ``tdi``,
-       ``trst_n`` and ``rst_n``. The wrapper ``lb_fv_jtag_paced`` toggles
-       ``clk`` on every solver step and leaves ``tck`` free, which removes
-       only the steps in which neither clock moves. ``clk`` gives at least
-       10 edges between two ``tck`` edges, the ratio at which the
-       specification times the result. Each reset changes only at an edge of its own clock.
-       ``lb_acc`` answers within two cycles, a new access after a TAP reset
-       waits for 8 ``clk`` edges, an access meets at most three ``clk``
-       resets, and the capture value is read from the bridge. ``tdi`` is
-       low outside Shift-IR and the read data is zero, so every access is a
-       read of CTRL, because no control decision of the bridge looks at the
-       data.
+       data, ``trst_n`` and ``rst_n``. The wrapper ``lb_fv_jtag_paced``
+       toggles ``clk`` on every solver step and leaves ``tck`` free, with at
+       least 10 ``clk`` edges between two ``tck`` edges (the specification's
+       ratio) and any pause. Each reset changes only at an edge of its own
+       clock. ``lb_acc`` answers within two cycles, an access meets at most
+       three ``clk`` resets, and the capture value is read from the bridge.
+       The proof starts in Exit1-DR of a REGACC scan (below).
+   * - ``jtag_periodic``
+     - As ``jtag``.
+     - As ``jtag``, with a periodic ``tck``: every ``tck`` period is N
+       ``clk`` periods, with N fixed in a trace and free from 10 to 12, and
+       each ``tck`` edge falls on a ``clk`` edge or between two, so the
+       phase wanders by up to half a ``clk`` period at every edge.
    * - ``jtag_any_ratio``
      - As ``jtag``.
      - The same harness without the wrapper, so both clocks are free, with
-       any ratio and phase and free data. It fails and is a known issue
-       (below).
+       any ratio and phase, from the reset of both domains. After a TAP
+       reset the next Update-DR comes more than a ``tck`` period after the
+       seventh ``clk`` edge, the specification's bound. It fails and is a
+       known issue (below).
 
 .. list-table::
    :header-rows: 1
@@ -362,32 +366,36 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
    * - ``pwr_kill``
      - abc pdr
      - full
-     - 8 s
+     - 2 s
    * - ``iso``
      - abc pdr
      - full
-     - 117 s
+     - 94 s
    * - ``seq``
      - abc pdr
      - full
-     - 12 s
+     - 4 s
    * - ``occ``
      - abc bmc3
      - bounded, depth 56
-     - 112 s
+     - 60 s
    * - ``jtag``
      - abc bmc3 after scorr and dretime
-     - bounded, depth 420
-     - 1,178 s, passes (beyond the 300 s limit, see the known issues)
+     - bounded, depth 220
+     - undecided at the 300 s limit (a known issue)
+   * - ``jtag_periodic``
+     - abc bmc3 after scorr and dretime
+     - bounded, depth 264
+     - 52 s (41 s of CPU time)
    * - ``jtag_any_ratio``
      - abc bmc3
      - bounded, depth 72
-     - 69 s, fails at step 49
+     - 3 s, fails at step 29
 
-The run times are wall-clock times of one run on the shared build machine
-at a load average of about 35 on 8 cores. The CPU time is far lower (62 s
-for ``occ`` in one run of 304 s). ``jtag`` was timed alone, at a load
-average of about 6, and took 174 s of CPU time.
+The run times are wall-clock times of one ``make formal`` run of all seven
+proofs on the shared build machine, at a load average of about 16 on 8 cores,
+which took 514 s. The CPU time is lower (47 s for ``occ``). An earlier run
+at a load average of about 35 took 8, 117, 12 and 112 s for the first four.
 
 The ``occ`` proof is bounded because PDR did not converge on the window
 counters in two runs of about ten minutes each. Depth 56 reaches the end of
@@ -398,42 +406,83 @@ L·D takes odd and even values, so the first window meets both half-rate
 alignments. Later windows of a run and a second run after a kill are not
 reached.
 
-The ``jtag`` proof is bounded because PDR gave no result in 25 minutes. With
-``clk`` toggling on every step, a ``clk`` edge takes two steps and a ``tck``
-period at least 19. The first REGACC Update-DR comes at step 260 at the
-earliest, after two ``tck`` edges of TAP reset and eleven that load REGACC
-with a single Shift-IR step and pass Capture-DR and Exit1-DR. Its access
-reaches the ``lb_acc`` port at step 305. Both steps were measured with reach
-assertions in a copy of the harness. Counting on from there, ``tck`` sees the
-acknowledge two edges after it rises and takes the result one edge later,
-near step 355, and the next Capture-DR loads it near step 374.
+The JTAG proofs are bounded because PDR gave no result on them: in 25
+minutes on an earlier form of the harness, in 15 minutes on the model of
+``jtag_periodic``, and in two shorter runs of 2 and 3 minutes on smaller
+models (the TAP replaced by free Update-DR and TAP-reset signals, and the
+ratio kept by a saturating count). In each the frame count kept climbing. With ``clk`` toggling on every step, a ``clk`` edge takes two
+steps and a ``tck`` period at least 20.
 
-The proof runs to depth 420, which covers one complete access and leaves
-about two ``tck`` periods for a ``clk`` reset that lands late in it. Plain
-bmc3 reached only about step 320 in four minutes, because the steps past 300
-take several seconds each and grow. ABC therefore first merges equivalent
-flops (scorr) and retimes the model (dretime), which takes it from 136 to 97
-latches. SymbiYosys replays every trace on the model as read, without these
-reductions. Retiming can shift the step count of the reduced model by its
-retiming lag, so the depth is exact only within those few steps.
+``jtag`` and ``jtag_periodic`` start where the first access after a TAP reset
+can start. The TAP is in Exit1-DR of a REGACC scan, both sides of the bridge
+are quiet (no access taken, no ``clk`` reset reported, every synchronizer
+low), and ``clk`` may reset from its first edge on. The TAP reset and the IR
+scan that lead there move nothing that the properties read, and skipping
+them brings the first Update-DR from step 260 to step 40. A ``clk`` reset
+that began more than two ``tck`` edges before the first Update-DR is reached
+only where the TAP waits in Pause-DR within the depth. Later TAP resets and IR scans run on the real TAP as before.
 
-A first run of this proof failed at step 360. There ``lb_acc`` completed the
-access in the ``clk`` cycle whose edge also started a ``clk`` reset, and the
-bridge answered with RESULT 3. The specification allows RESULT 3 for an access
-that was performed but whose result had not reached ``tck``, and the harness
-had counted the reset as catching the request unserved because it compared
-the access count from before that edge. The harness now counts an access
-completed on that edge as served. With it the proof passes to depth 420 in
-1,178 s (``make formal PROOFS=jtag FORMAL_TIMEOUT=1500``, load average about
-15 on 8 cores), which is beyond the 300 s that ``make formal`` gives each
-proof, so in CI it stops undecided and is listed as a known issue.
+The reach was measured with reach assertions in a copy of the harness. At 10
+``clk`` edges per ``tck`` period the first Update-DR is taken at step 40, its
+access reaches the ``lb_acc`` port at step 65, and the result reaches ``tck``
+at step 120. An access that was performed and then met a ``clk`` reset
+resolves later, because the report of the reset crosses to ``tck`` and back
+first. It reads RESULT 3 at step 180 at the earliest, and at step 216 when a
+``tck`` period is 12 ``clk`` periods. ``jtag_periodic`` runs to depth 264 and
+``jtag`` to depth 220, which leaves two ``tck`` periods beyond those steps
+for a reset that lands late in the access. ABC first merges equivalent flops
+(scorr) and retimes the model (dretime). SymbiYosys replays every trace on
+the model as read, without these reductions. Retiming can shift the step
+count of the reduced model by its retiming lag, so the depth is exact only
+within those few steps.
 
-The harnesses were checked against a planted fault only for ``pwr_kill``
-(the lost-grant term removed from the kill condition in a copy of
-``lb_pwr``, caught at step 6), and ``iso`` found the bug described below.
-For ``jtag`` only the reach of the first Update-DR and of its access was
-checked, as described above. The other harnesses have not been checked for
-vacuity.
+With ``tck`` free the solver must place each ``tck`` edge anywhere after its
+tenth ``clk`` edge, which costs far more than the skipped TAP reset saved.
+``jtag`` had no result for depth 185 after 900 s (``make formal
+PROOFS=jtag FORMAL_TIMEOUT=900``, load average about 16 on 8 cores), so in CI
+it stops undecided and is listed as a known issue. On the bridge before its
+reset report the same start passed to depth 185 in 100 s of CPU time in one
+run, and after a small change of the harness another run was still
+undecided after 242 s. There, splitting the four assertions over three
+proofs left the slowest part undecided after about 3 minutes, smtbmc with
+yices and bmc3 with CaDiCaL were slower than plain bmc3, and letting each
+``tck`` period take four or more positions was about as slow as a free
+``tck``. ``jtag_periodic`` leaves each ``tck`` edge two positions (on a
+``clk`` edge or after it) and decides in about a minute. It covers ratios of
+10 to 12 with a wandering phase. A ``tck`` that pauses or changes its period, and
+ratios above 12 (24 at the specification's 25 MHz ``tck`` and 600 MHz
+``clk``), are covered only by ``jtag``, which does not decide.
+
+The specification bounds the time in which an Update-DR can still read
+RESULT 3 after a ``clk`` reset: it is served if it comes 5 ``tck`` plus 6
+``clk`` periods after ``rst_n`` rises, or 9 ``tck`` plus 6 ``clk`` periods
+after it falls, whichever is later. The harness is stricter. It allows
+RESULT 3 only for an Update-DR taken within 5 ``tck`` edges of the end of the
+reset, counted by ``tck`` edges that saw ``rst_n`` high with no reset since
+the edge before, so a pass also proves the specification's rule at the ratios
+that the proof covers. The harness counts an access that ``lb_acc`` completes
+on the edge that starts a ``clk`` reset as served, because the specification
+lets such an access read RESULT 3.
+
+After a TAP reset a new access needs an IR scan and a DR scan, at least 11
+``tck`` edges, so at the specification's ratio ``clk`` has at least 110 edges
+to finish with the dropped request, far beyond the specification's seven.
+``jtag`` and ``jtag_periodic`` therefore assume no wait after a TAP reset.
+``jtag_any_ratio``, in which ``clk`` can be slower than ``tck``, assumes the
+specification's bound.
+
+The ``jtag`` harness was checked for vacuity with four faults, each planted
+in a copy of ``lb_jtag_bridge`` and run with ``jtag_periodic``, which caught
+every one in under 5 s of CPU time. With the ``clk`` side leaving ACK without
+waiting for the request to fall, one Update-DR gave two accesses (step 73).
+With the ``clk`` side leaving its reset report at once, the same happened
+after a ``clk`` reset (step 77). With every Update-DR abandoned,
+RESULT 3 came without a reset (step 60). With ``tck`` taking the result
+without the acknowledge, an access read done but was not performed (step
+80). The ``pwr_kill`` harness was checked with the lost-grant term removed
+from the kill condition in a copy of ``lb_pwr`` (caught at step 6), and
+``iso`` found the bug described below. The ``iso``, ``seq`` and ``occ``
+harnesses have not been checked for vacuity.
 
 Every property is also written as a concurrent assertion at the end of its
 module, and runs in every testbench that builds the module:
@@ -1267,8 +1316,8 @@ Known issues
        neighbours clocked at the root of the tree, so the insertion delay
        counts against every output port path.
    * - release 1.0 not declared
-     - The ``lb_mfg`` layout is not finished, and the JTAG proofs have not been
-       run on the bridge with the ``clk`` reset report (below).
+     - The ``lb_mfg`` layout is not finished, and the JTAG proof with a free
+       ``tck`` does not decide (below).
    * - CI on two cores not measured
      - ``.ci/run`` was timed once on eight cores (see Continuous integration).
        A two-core machine was not available unloaded, so the fit inside two
@@ -1304,19 +1353,24 @@ Known issues
      - PDR did not converge on the window counters, so the capture window is
        proved to depth 56, the first window of a run in the small
        configuration (see Formal proofs).
-   * - ``jtag`` beyond the time limit
-     - The bounded proof passed to depth 420 in about 20 minutes on the bridge
-       before the ``clk`` reset report, beyond the 300 s that ``make formal``
-       gives each proof, so CI stops it undecided and reports it apart. Run it
-       with ``FORMAL_TIMEOUT=1500``. It has not been run on the changed bridge.
+   * - ``jtag`` undecided
+     - With ``tck`` free (any pause, at least 10 ``clk`` edges a period) the
+       bounded proof had no result for depth 185 after 900 s, beyond the
+       300 s that ``make formal`` gives each proof, so CI stops it undecided
+       and reports it apart. ``jtag_periodic`` checks the same rules with a
+       periodic ``tck`` and passes.
+   * - ``jtag_periodic`` covers ratios of 10 to 12 only
+     - The deciding JTAG proof has a periodic ``tck`` of 10 to 12 ``clk``
+       periods. A ``tck`` that pauses or changes its period, and the ratio
+       of 24 at the specification's clocks, are left to ``jtag``.
    * - ``jtag_any_ratio`` fails
-     - The harness lets an access read RESULT 3 only when a ``clk`` reset
-       started during it or less than three ``clk`` edges before it. The
-       bridge now also abandons an access whose Update-DR comes before ``tck``
-       has seen the reset report withdrawn, as the specification says, and
-       the proof fails on that rule at step 29 in 2 s. The harness has to
-       follow the specification's rule before the proof says anything about
-       the bridge.
+     - The harness allows RESULT 3 for an Update-DR within 5 ``tck`` edges of
+       the end of a ``clk`` reset. The specification's bound adds 6 ``clk``
+       periods, which a ``clk`` slower than ``tck`` stretches over many
+       ``tck`` edges, so the proof fails on the harness's rule (BMC step 29,
+       ``clk`` held for several ``tck`` periods while its report is up). It
+       therefore checks nothing about the bridge at other ratios yet, the
+       bound after a TAP reset included.
    * - restitching of the X-source chains not done
      - Chain 21 carries the 232 program-table cells next to the waveform output
        cells, so the table's write logic is not observed.

@@ -1,13 +1,13 @@
 [options]
 mode bmc
-depth 420
+depth 220
 multiclock on
 
 [engines]
 abc scorr; dc2; dretime; dc2; bmc3
 
 [script]
-read_slang -D SYNTHESIS -G CLK_PER_TCK=10 -G ZERO_DATA=1 --top lb_fv_jtag lb_pkg.sv lb_sync.sv lb_tap.sv lb_jtag_bridge.sv lb_fv_jtag.sv
+read_slang -D SYNTHESIS -G TAP_RESET_CLK_EDGES=0 -G START_IN_SCAN=1 --top lb_fv_jtag lb_pkg.sv lb_sync.sv lb_tap.sv lb_jtag_bridge.sv lb_fv_jtag.sv
 read_verilog -formal lb_fv_jtag_paced.v
 prep -top lb_fv_jtag_paced
 

@@ -2,9 +2,9 @@
 module lb_fv_jtag
   import lb_pkg::*;
 #(
-    parameter int unsigned TAP_RESET_CLK_EDGES = 8,
-    parameter int unsigned CLK_PER_TCK = 0,
-    parameter bit          ZERO_DATA = 1'b0
+    parameter int unsigned TAP_RESET_CLK_EDGES = 7,
+    parameter int unsigned REPORT_TCK_EDGES = 5,
+    parameter bit          START_IN_SCAN = 1'b0
 ) (
     input logic                  tck,
     input logic                  clk,
@@ -22,17 +22,22 @@ module lb_fv_jtag
   localparam int unsigned EPOCH_W = 2;
   localparam int unsigned EDGE_W = 5;
   localparam int unsigned ACCESS_WAIT_W = 2;
+  localparam int unsigned REPORT_W = 3;
   localparam int unsigned ACCESS_LATENCY = 2;
   localparam logic [1:0] RESULT_DONE = 2'd0;
   localparam logic [1:0] RESULT_BUSY = 2'd1;
   localparam logic [1:0] RESULT_REFUSED = 2'd2;
   localparam logic [1:0] RESULT_ABANDONED = 2'd3;
+  localparam logic [1:0] TCK_IDLE = 2'd0;
+  localparam logic [1:0] CLK_IDLE = 2'd1;
+  localparam logic [3:0] TAP_EXIT1_DR = 4'h1;
+  localparam logic [3:0] IR_REGACC = 4'b0010;
 
   // Resets change only at an edge of their own clock and last at least one period
   logic started_tck = 1'b0;
   logic started_clk = 1'b0;
-  logic trst_n = 1'b0;
-  logic rst_n = 1'b0;
+  logic trst_n = START_IN_SCAN;
+  logic rst_n = START_IN_SCAN;
 
   always_ff @(posedge tck) begin
     started_tck <= 1'b1;
@@ -83,21 +88,23 @@ module lb_fv_jtag
   logic [       PERF_W-1:0] performed = '0;
   logic [      EPOCH_W-1:0] reset_epoch = '0;
   logic [       EDGE_W-1:0] clk_edges = '0;
-  logic [ACCESS_WAIT_W-1:0] clk_since_reset = '0;
   logic [      EPOCH_W-1:0] caught_epoch = '0;
   logic [ACCESS_WAIT_W-1:0] valid_cycles = '0;
+  logic                     mark_seen = 1'b0;
+  logic                     reset_since_mark = 1'b0;
 
   // tck side state, declared ahead of the clk side that reads it
   logic               outstanding = 1'b0;
   logic [ PERF_W-1:0] base = '0;
   logic [EPOCH_W-1:0] epoch_at_take = '0;
   logic               reset_near_take = 1'b0;
+  logic               tck_mark = 1'b0;
+  logic [REPORT_W-1:0] tck_since_reset = START_IN_SCAN ? '1 : '0;
   logic [EPOCH_W-1:0] caught_at_take = '0;
   logic [ EDGE_W-1:0] edges_at_tap_reset = '0;
+  logic               tap_hold = 1'b0;
   logic               tap_wait = 1'b0;
   logic [ EDGE_W-1:0] edges_since_tap_reset;
-  logic [ EDGE_W-1:0] edges_at_tck = '0;
-  logic               ratio_kept = 1'b1;
 
   assign edges_since_tap_reset = clk_edges - edges_at_tap_reset;
 
@@ -114,63 +121,92 @@ module lb_fv_jtag
       valid_cycles <= valid_cycles + 1'b1;
     end
     clk_edges <= clk_edges + 1'b1;
+    // A clk reset since the last tck edge, as seen by the next tck edge
+    mark_seen <= tck_mark;
+    if (!rst_n) begin
+      reset_since_mark <= 1'b1;
+    end else if (mark_seen != tck_mark) begin
+      reset_since_mark <= 1'b0;
+    end
     // An access that lb_acc completes on the edge that starts a reset counts as
     // served, because the specification lets it read as abandoned
     if ((!rst_n || !rst_in) && u_bridge.request_q && outstanding && (performed == base)
         && !(rst_n && access_valid && access_done)) begin
       caught_epoch <= caught_epoch + 1'b1;
     end
-    if (!rst_n) begin
-      clk_since_reset <= '0;
-    end else if (clk_since_reset != '1) begin
-      clk_since_reset <= clk_since_reset + 1'b1;
-    end
   end
 
   // tck side: the access in flight
   always_ff @(posedge tck) begin
-    edges_at_tck <= clk_edges;
-    if (EDGE_W'(clk_edges - edges_at_tck) < EDGE_W'(CLK_PER_TCK)) begin
-      ratio_kept <= 1'b0;
+    // tck edges since a clk reset ended, for the window after it in which an
+    // Update-DR may still read RESULT 3
+    tck_mark <= !tck_mark;
+    if (!rst_n || reset_since_mark) begin
+      tck_since_reset <= '0;
+    end else if (tck_since_reset != '1) begin
+      tck_since_reset <= tck_since_reset + 1'b1;
     end
     if (!trst_n || tap_reset) begin
       edges_at_tap_reset <= clk_edges;
+      tap_hold           <= 1'b1;
       tap_wait           <= 1'b1;
       outstanding        <= 1'b0;
     end else if (take) begin
       outstanding     <= 1'b1;
       base            <= performed;
       epoch_at_take   <= reset_epoch;
-      reset_near_take <= !rst_n || (clk_since_reset != '1);
+      reset_near_take <= !rst_n || reset_since_mark
+          || (tck_since_reset < REPORT_W'(REPORT_TCK_EDGES));
       caught_at_take  <= caught_epoch;
     end else if (result != RESULT_BUSY) begin
       outstanding <= 1'b0;
     end
-    if (trst_n && !tap_reset && (edges_since_tap_reset >= EDGE_W'(TAP_RESET_CLK_EDGES))) begin
-      tap_wait <= 1'b0;
+    if (trst_n && !tap_reset) begin
+      if (edges_since_tap_reset >= EDGE_W'(TAP_RESET_CLK_EDGES)) begin
+        tap_hold <= 1'b0;
+      end
+      if (!tap_hold) begin
+        tap_wait <= 1'b0;
+      end
     end
   end
 
-  // lb_acc answers a valid access within two cycles, and a new access after a
-  // TAP reset waits for TAP_RESET_CLK_EDGES clk edges. The edge count wraps,
-  // which can only lengthen the wait. The reset counts may not wrap during an
-  // access, so an access meets at most three clk resets. With CLK_PER_TCK set,
-  // clk gives at least that many edges between two tck edges. ZERO_DATA keeps
-  // tdi low outside Shift-IR and the read data at zero, because no control
-  // decision of the bridge looks at the data (Shift-IR is 4'hA).
+  // lb_acc answers a valid access within two cycles, and after a TAP reset the
+  // next Update-DR comes more than a tck period after TAP_RESET_CLK_EDGES clk
+  // edges. The edge count wraps, which can only lengthen the wait. The reset counts may not wrap during an
+  // access, so an access meets at most three clk resets.
   always_comb begin
-    assume (ratio_kept);
-    if (ZERO_DATA) begin
-      assume (access_rdata == '0);
-      if (u_bridge.u_tap.state_q != 4'hA) assume (!tdi);
-    end
-    if (!started_tck) assume (!trst_in);
-    if (!started_clk) assume (!rst_in);
+    if (!started_tck && !START_IN_SCAN) assume (!trst_in);
+    if (!started_clk && !START_IN_SCAN) assume (!rst_in);
     assume (!access_done || access_valid);
     assume (!access_valid || access_done || (valid_cycles < ACCESS_WAIT_W'(ACCESS_LATENCY)));
     if (take) assume (!tap_wait);
     if (outstanding && rst_n && !rst_in) assume (EPOCH_W'(reset_epoch - epoch_at_take) != '1);
     if (outstanding && (!rst_n || !rst_in)) assume (EPOCH_W'(caught_epoch - caught_at_take) != '1);
+  end
+
+  // START_IN_SCAN starts where the first access after a TAP reset can start,
+  // with the TAP in Exit1-DR of a REGACC scan and both sides of the bridge
+  // quiet: no access taken, no clk reset reported, every synchronizer low.
+  // clk may reset from its first edge on. This skips the TAP reset and the IR
+  // scan, about 220 solver steps.
+  always_comb begin
+    if (START_IN_SCAN && !started_tck) begin
+      assume (u_bridge.u_tap.state_q == TAP_EXIT1_DR);
+      assume (u_bridge.u_tap.instruction_q == IR_REGACC);
+      assume (u_bridge.tck_state_q == TCK_IDLE);
+      assume (!u_bridge.request_q);
+      assume (u_bridge.result_q == RESULT_DONE);
+      assume (!u_bridge.u_sync_acknowledge.meta && !u_bridge.acknowledge_seen);
+      assume (!u_bridge.u_sync_report.meta && !u_bridge.report_seen);
+      assume (!u_bridge.report_ack_q);
+    end
+    if (START_IN_SCAN && !started_clk) begin
+      assume (u_bridge.clk_state_q == CLK_IDLE);
+      assume (!u_bridge.report_q && !u_bridge.acknowledge_q);
+      assume (!u_bridge.u_sync_request.meta && !u_bridge.request_seen);
+      assume (!u_bridge.u_sync_report_ack.meta && !u_bridge.report_ack_seen);
+    end
   end
 
   logic [PERF_W-1:0] served;

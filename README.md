@@ -132,7 +132,7 @@ but are reported apart and not counted.
 | `rtl/` line and branch coverage, `lb_field` | 99.1% of lines (551 of 556), 99.1% of branches (425 of 429) | 90% each | `make coverage` |
 | `rtl/` line and branch coverage, `lb_mfg` | 99.3% of lines (667 of 672), 99.3% of branches (566 of 570) | 90% each | `make coverage` |
 | cover points of the test plan | 70 of 70 hit | every one | `make coverage` |
-| formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window bounded to depth 56, JTAG access bounded to depth 420 passed in 1,178 s on the bridge before the `clk` reset report (beyond CI's 300 s limit, not yet rerun, a known issue), JTAG access at any clock ratio fails on its harness's RESULT 3 rule (a known issue) | every proof decided and passing | `make formal` |
+| formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window bounded to depth 56, JTAG access with a periodic `tck` (10 to 12 `clk` periods) bounded to depth 264 passes, with a free `tck` undecided in CI's 300 s limit (a known issue), at any clock ratio fails on its harness's RESULT 3 rule (a known issue) | every proof decided and passing | `make formal` |
 | deliberate test bugs (mutants) | 30 drawn: 25 killed, 3 proved equivalent by eqy, 2 waived | at most 2 waived | `make mutants` |
 | `lb_field` synthesis on ASAP7, 600 MHz, before placement | 19,919 cells, 2,727 µm², worst setup slack +418 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mfg` synthesis, same, with `tck` at 25 MHz | 24,007 cells, 3,340 µm², worst setup slack +417 ps at the slow corner | no negative slack | `make synth` |
@@ -165,12 +165,14 @@ the cause split of the undetected faults.
 - The `lb_mfg` layout is not finished. It reached clock tree synthesis at
   −3.6 ps on the APB read path before the final SDC and was not run again, so
   release 1.0 is not declared. `lb_field` is routed clean (above).
-- The JTAG proofs lag the bridge's `clk` reset report. Their harness lets an
-  access read RESULT 3 only within three `clk` edges of a reset, where the
-  specification now allows it until `tck` has seen the report withdrawn, so
-  `jtag_any_ratio` fails on that rule (step 29), and `jtag` has not been run
-  on the changed bridge. Before the change `jtag` passed to depth 420 in about
-  20 minutes, beyond the 300 s that CI gives a proof, so CI reports it apart.
+- The `jtag` proof, with `tck` free, is undecided within the 300 s that CI
+  gives a proof (no result for depth 185 after 900 s), so CI reports it apart.
+  `jtag_periodic` checks the same rules with a periodic `tck` of 10 to 12 `clk`
+  periods and passes, so a pausing `tck` and higher ratios are unchecked.
+- `jtag_any_ratio` fails on its harness's rule, which allows RESULT 3 only
+  within 5 `tck` edges of a `clk` reset, where the specification's bound adds
+  6 `clk` periods that a slow `clk` stretches (outside the specification's
+  ratio of ten).
 - The `occ` proof is bounded to the first capture window of a run.
 - Two mutants are waived (m05 and m19), each equivalent only inside `lb_core`
   and without an eqy proof of the pair.
