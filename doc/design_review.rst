@@ -91,8 +91,8 @@ written.
      - After a ``clk``-domain reset the bridge waits for the request to go low
        before it accepts one, and a reset event crosses to ``tck`` so that the
        TAP reports the access as abandoned.
-     - ``tap`` (reset at each handshake phase), ``regacc``, proof
-       ``jtag_periodic``
+     - ``tap`` (reset at each handshake phase), ``regacc``, proofs
+       ``jtag_periodic`` and ``jtag_periodic_24``
    * - DR9
      - An abort misses setup on the first edge, and the half enable may change
        only on half-rate edges, so it drops in cycle 5. Any extra register on

@@ -347,6 +347,10 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
        ``clk`` periods, with N fixed in a trace and free from 10 to 12, and
        each ``tck`` edge falls on a ``clk`` edge or between two, so the
        phase wanders by up to half a ``clk`` period at every edge.
+   * - ``jtag_periodic_24``
+     - As ``jtag``.
+     - As ``jtag_periodic`` with N = 24, the ratio of the specification's
+       25 MHz ``tck`` and 600 MHz ``clk``.
    * - ``jtag_any_ratio``
      - As ``jtag``.
      - The same harness without the wrapper, so both clocks are free, with
@@ -387,12 +391,17 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
      - abc bmc3 after scorr and dretime
      - bounded, depth 264
      - 52 s (41 s of CPU time)
+   * - ``jtag_periodic_24``
+     - abc bmc3 after scorr and dretime
+     - bounded, depth 528
+     - 50 s (48 s of CPU time, in a separate run at a load average of about
+       13)
    * - ``jtag_any_ratio``
      - abc bmc3
      - bounded, depth 72
      - 3 s, fails at step 29
 
-The run times are wall-clock times of one ``make formal`` run of all seven
+The run times are wall-clock times of one ``make formal`` run of seven
 proofs on the shared build machine, at a load average of about 16 on 8 cores,
 which took 514 s. The CPU time is lower (47 s for ``occ``). An earlier run
 at a load average of about 35 took 8, 117, 12 and 112 s for the first four.
@@ -407,7 +416,7 @@ alignments. Later windows of a run and a second run after a kill are not
 reached.
 
 The JTAG proofs are bounded because PDR gave no result on them: in 25
-minutes on an earlier form of the harness, in 15 minutes on the model of
+minutes on an earlier form of the harness, in 12 minutes on the model of
 ``jtag_periodic``, and in two shorter runs of 2 and 3 minutes on smaller
 models (the TAP replaced by free Update-DR and TAP-reset signals, and the
 ratio kept by a saturating count). In each the frame count kept climbing. With ``clk`` toggling on every step, a ``clk`` edge takes two
@@ -428,7 +437,8 @@ access reaches the ``lb_acc`` port at step 65, and the result reaches ``tck``
 at step 120. An access that was performed and then met a ``clk`` reset
 resolves later, because the report of the reset crosses to ``tck`` and back
 first. It reads RESULT 3 at step 180 at the earliest, and at step 216 when a
-``tck`` period is 12 ``clk`` periods. ``jtag_periodic`` runs to depth 264 and
+``tck`` period is 12 ``clk`` periods, and at step 432 when it is 24.
+``jtag_periodic`` runs to depth 264, ``jtag_periodic_24`` to depth 528 and
 ``jtag`` to depth 220, which leaves two ``tck`` periods beyond those steps
 for a reset that lands late in the access. ABC first merges equivalent flops
 (scorr) and retimes the model (dretime). SymbiYosys replays every trace on
@@ -439,8 +449,9 @@ within those few steps.
 With ``tck`` free the solver must place each ``tck`` edge anywhere after its
 tenth ``clk`` edge, which costs far more than the skipped TAP reset saved.
 ``jtag`` had no result for depth 185 after 900 s (``make formal
-PROOFS=jtag FORMAL_TIMEOUT=900``, load average about 16 on 8 cores), so in CI
-it stops undecided and is listed as a known issue. On the bridge before its
+PROOFS=jtag FORMAL_TIMEOUT=900``, load average about 16 on 8 cores), and
+within the 300 s limit it reached step 149 of 220 (236 s of CPU time), so in
+CI it stops undecided and is listed as a known issue. On the bridge before its
 reset report the same start passed to depth 185 in 100 s of CPU time in one
 run, and after a small change of the harness another run was still
 undecided after 242 s. There, splitting the four assertions over three
@@ -449,9 +460,11 @@ yices and bmc3 with CaDiCaL were slower than plain bmc3, and letting each
 ``tck`` period take four or more positions was about as slow as a free
 ``tck``. ``jtag_periodic`` leaves each ``tck`` edge two positions (on a
 ``clk`` edge or after it) and decides in about a minute. It covers ratios of
-10 to 12 with a wandering phase. A ``tck`` that pauses or changes its period, and
-ratios above 12 (24 at the specification's 25 MHz ``tck`` and 600 MHz
-``clk``), are covered only by ``jtag``, which does not decide.
+10 to 12 with a wandering phase, and ``jtag_periodic_24`` covers the ratio of
+24. One proof of the ratios 12 to 24 reached only step 335 of 528 in 206 s,
+and one of 20 to 24 step 459 in 146 s, so both were stopped. A ``tck`` that
+pauses or changes its period, and the ratios from 13 to 23 and above 24, are
+covered only by ``jtag``, which does not decide.
 
 The specification bounds the time in which an Update-DR can still read
 RESULT 3 after a ``clk`` reset: it is served if it comes 5 ``tck`` plus 6
@@ -1357,12 +1370,12 @@ Known issues
      - With ``tck`` free (any pause, at least 10 ``clk`` edges a period) the
        bounded proof had no result for depth 185 after 900 s, beyond the
        300 s that ``make formal`` gives each proof, so CI stops it undecided
-       and reports it apart. ``jtag_periodic`` checks the same rules with a
-       periodic ``tck`` and passes.
-   * - ``jtag_periodic`` covers ratios of 10 to 12 only
-     - The deciding JTAG proof has a periodic ``tck`` of 10 to 12 ``clk``
-       periods. A ``tck`` that pauses or changes its period, and the ratio
-       of 24 at the specification's clocks, are left to ``jtag``.
+       and reports it apart. ``jtag_periodic`` and ``jtag_periodic_24`` check
+       the same rules with a periodic ``tck`` and pass.
+   * - periodic JTAG proofs cover ratios of 10 to 12 and 24 only
+     - The deciding JTAG proofs have a periodic ``tck`` of 10 to 12 or of 24
+       ``clk`` periods. A ``tck`` that pauses or changes its period, and the
+       ratios from 13 to 23 and above 24, are left to ``jtag``.
    * - ``jtag_any_ratio`` fails
      - The harness allows RESULT 3 for an Update-DR within 5 ``tck`` edges of
        the end of a ``clk`` reset. The specification's bound adds 6 ``clk``
