@@ -377,36 +377,36 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
    * - ``iso``
      - abc pdr
      - full
-     - 94 s
+     - 53 s
    * - ``seq``
      - abc pdr
      - full
-     - 4 s
+     - 5 s
    * - ``occ``
      - abc bmc3
      - bounded, depth 56
-     - 60 s
+     - 56 s
    * - ``jtag``
      - abc bmc3 after scorr and dretime
      - bounded, depth 220
-     - undecided at the 300 s limit (a known issue)
+     - undecided at the 300 s limit, at step 151 (a known issue)
    * - ``jtag_periodic``
      - abc bmc3 after scorr and dretime
      - bounded, depth 264
-     - 52 s (41 s of CPU time)
+     - 45 s
    * - ``jtag_periodic_24``
      - abc bmc3 after scorr and dretime
      - bounded, depth 528
-     - 50 s (48 s of CPU time, in a separate run at a load average of about
-       13)
+     - 58 s
    * - ``jtag_any_ratio``
      - abc bmc3
      - bounded, depth 72
      - 3 s, fails at step 29
 
-The run times are wall-clock times of one ``make formal`` run of seven
-proofs on the shared build machine, at a load average of about 16 on 8 cores,
-which took 514 s. The CPU time is lower (47 s for ``occ``). An earlier run
+The run times are wall-clock times of one ``make formal`` run of the eight
+proofs on the shared build machine, at a load average of about 11 on 8 cores,
+which took 522 s, 300 s of them spent on ``jtag``. The CPU time was close to
+the wall-clock time in this run (43 s for ``jtag_periodic``). An earlier run
 at a load average of about 35 took 8, 117, 12 and 112 s for the first four.
 
 The ``occ`` proof is bounded because PDR did not converge on the window
@@ -425,8 +425,8 @@ models (the TAP replaced by free Update-DR and TAP-reset signals, and the
 ratio kept by a saturating count). In each the frame count kept climbing. With ``clk`` toggling on every step, a ``clk`` edge takes two
 steps and a ``tck`` period at least 20.
 
-``jtag`` and ``jtag_periodic`` start where the first access after a TAP reset
-can start. The TAP is in Exit1-DR of a REGACC scan, both sides of the bridge
+``jtag`` and the two periodic proofs start where the first access after a TAP
+reset can start. The TAP is in Exit1-DR of a REGACC scan, both sides of the bridge
 are quiet (no access taken, no ``clk`` reset reported, every synchronizer
 low), and ``clk`` may reset from its first edge on. The TAP reset and the IR
 scan that lead there move nothing that the properties read, and skipping
@@ -453,8 +453,8 @@ With ``tck`` free the solver must place each ``tck`` edge anywhere after its
 tenth ``clk`` edge, which costs far more than the skipped TAP reset saved.
 ``jtag`` had no result for depth 185 after 900 s (``make formal
 PROOFS=jtag FORMAL_TIMEOUT=900``, load average about 16 on 8 cores), and
-within the 300 s limit it reached step 149 of 220 (236 s of CPU time), so in
-CI it stops undecided and is listed as a known issue. On the bridge before its
+within the 300 s limit it reached step 151 of 220, so in CI it stops
+undecided and is listed as a known issue. On the bridge before its
 reset report the same start passed to depth 185 in 100 s of CPU time in one
 run, and after a small change of the harness another run was still
 undecided after 242 s. There, splitting the four assertions over three
@@ -483,7 +483,7 @@ lets such an access read RESULT 3.
 After a TAP reset a new access needs an IR scan and a DR scan, at least 11
 ``tck`` edges, so at the specification's ratio ``clk`` has at least 110 edges
 to finish with the dropped request, far beyond the specification's seven.
-``jtag`` and ``jtag_periodic`` therefore assume no wait after a TAP reset.
+``jtag`` and the periodic proofs therefore assume no wait after a TAP reset.
 ``jtag_any_ratio``, in which ``clk`` can be slower than ``tck``, assumes the
 specification's bound.
 

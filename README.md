@@ -132,7 +132,7 @@ but are reported apart and not counted.
 | `rtl/` line and branch coverage, `lb_field` | 99.1% of lines (551 of 556), 99.1% of branches (425 of 429) | 90% each | `make coverage` |
 | `rtl/` line and branch coverage, `lb_mfg` | 99.3% of lines (667 of 672), 99.3% of branches (566 of 570) | 90% each | `make coverage` |
 | cover points of the test plan | 70 of 70 hit | every one | `make coverage` |
-| formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window bounded to depth 56, JTAG access with a periodic `tck` of 10 to 12 `clk` periods (depth 264) and of 24 (depth 528) passes in 52 s each, with a free `tck` undecided in CI's 300 s limit (a known issue), at any clock ratio fails on its harness's RESULT 3 rule (a known issue) | every proof decided and passing | `make formal` |
+| formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window bounded to depth 56, JTAG access with a periodic `tck` of 10 to 12 `clk` periods (depth 264) and of 24 (depth 528) passes in 45 and 58 s, with a free `tck` undecided in CI's 300 s limit (a known issue), at any clock ratio fails on its harness's RESULT 3 rule (a known issue) | every proof decided and passing | `make formal` |
 | deliberate test bugs (mutants) | 30 drawn: 25 killed, 3 proved equivalent by eqy, 2 waived | at most 2 waived | `make mutants` |
 | `lb_field` synthesis on ASAP7, 600 MHz, before placement | 19,919 cells, 2,727 µm², worst setup slack +418 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mfg` synthesis, same, with `tck` at 25 MHz | 24,007 cells, 3,340 µm², worst setup slack +417 ps at the slow corner | no negative slack | `make synth` |
