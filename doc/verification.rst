@@ -429,8 +429,9 @@ steps and a ``tck`` period at least 20.
 reset can start. The TAP is in Exit1-DR of a REGACC scan, both sides of the bridge
 are quiet (no access taken, no ``clk`` reset reported, every synchronizer
 low), and ``clk`` may reset from its first edge on. The TAP reset and the IR
-scan that lead there move nothing that the properties read, and skipping
-them brings the first Update-DR from step 260 to step 40. A ``clk`` reset
+scan that lead there start no access, and every synchronizer settles during
+them, so skipping them only brings the first Update-DR from step 260 to step
+40. A ``clk`` reset
 that began more than two ``tck`` edges before the first Update-DR is reached
 only where the TAP waits in Pause-DR within the depth. Later TAP resets and IR scans run on the real TAP as before.
 
