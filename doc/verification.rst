@@ -1387,7 +1387,10 @@ Known issues
        ``tck`` edges, so the proof fails on the harness's rule (BMC step 29,
        ``clk`` held for several ``tck`` periods while its report is up). It
        therefore checks nothing about the bridge at other ratios yet, the
-       bound after a TAP reset included.
+       bound after a TAP reset included. In a copy of the harness that allows
+       RESULT 3 until 20 ``tck`` and 13 ``clk`` edges after the reset, which
+       the specification's bound implies at any ratio, bmc3 found no
+       counterexample to step 50 and was stopped after 10 minutes at step 51.
    * - restitching of the X-source chains not done
      - Chain 21 carries the 232 program-table cells next to the waveform output
        cells, so the table's write logic is not observed.
