@@ -675,10 +675,13 @@ def prove_slice(items):
 
 
 def run_pool(function, chunks, jobs):
+    """Results of the chunks as each one finishes, so that progress can be printed."""
     if jobs <= 1:
-        return [function(chunk) for chunk in chunks]
+        for chunk in chunks:
+            yield function(chunk)
+        return
     with multiprocessing.get_context("fork").Pool(jobs) as pool:
-        return list(pool.imap_unordered(function, chunks))
+        yield from pool.imap_unordered(function, chunks)
 
 
 def split(items, parts):
@@ -786,8 +789,8 @@ def grade_log(args, kind, check, log, model, net, faults, listed):
         excited[indices] = hit
         done += len(indices)
         if args.jobs > 1 or len(chunks) > 1:
-            print(f"  {done} of {len(faults)} faults graded, {time.monotonic() - start:.0f} s",
-                  flush=True)
+            print(f"  {done} of {len(faults)} faults graded, {int((outcome == 2).sum())} "
+                  f"detected, {time.monotonic() - start:.0f} s", flush=True)
     seconds = time.monotonic() - start
     detected = outcome == 2
     found = int(detected.sum())
@@ -849,6 +852,9 @@ def grade_log(args, kind, check, log, model, net, faults, listed):
     if args.prove:
         for results in run_pool(prove_slice, split(items, max(1, args.jobs * 4)), args.jobs):
             verdicts.update(results)
+            proven = sum(1 for v in verdicts.values() if v is True)
+            print(f"  {len(verdicts)} of {len(items)} proofs, {proven} redundant, "
+                  f"{time.monotonic() - proof_start:.0f} s", flush=True)
     redundant = [i for i, v in verdicts.items() if v is True]
     undecided = [i for i, v in verdicts.items() if v is None]
     by_cause = [sum(1 for i in redundant if cause[i] == n) for n in range(len(CAUSES))]
