@@ -1101,21 +1101,21 @@ Measured figures
      -
      - ``make toggles``
    * - stuck-at coverage, 4,096 POST patterns, every fault
-     - 87.90% (86.4 to 89.3)
+     - 88.17% (322,657 of 365,966)
      - 95%
-     - ``make faults`` (2,000-fault sample)
-   * - same without proven-untestable faults (96 tied, 5 by SAT)
-     - 92.58% (91.3 to 93.7)
+     - ``make faults-full``
+   * - same without proven-untestable faults (15,574 tied, 936 by SAT)
+     - 92.33% (322,657 of 349,456)
      -
-     - ``make faults`` (2,000-fault sample)
+     - ``make faults-full``
    * - transition coverage, same patterns, every consecutive pulse pair, every fault
-     - 55.95% (53.8 to 58.1)
+     - 55.37% (277,781 of 501,652)
      - 85%
-     - ``make faults`` (2,000-fault sample)
-   * - same without proven-untestable faults (180 tied, 81 by SAT)
-     - 64.35% (62.1 to 66.6)
+     - ``make faults-full``
+   * - same without the tied faults (41,830), SAT proofs not finished
+     - 60.41% (277,781 of 459,822), a lower bound
      -
-     - ``make faults`` (2,000-fault sample)
+     - ``make faults-full``
    * - stuck-at coverage, 4,096 uniform patterns without holding
      - 84.00% (82.3 to 85.5)
      -
@@ -1128,20 +1128,72 @@ Measured figures
      - +0.20 points (−0.56 to +0.96)
      - at most 2 points
      - ``make faults`` (2,000-fault sample)
-   * - full collapsed lists (365,966 stuck-at, 501,652 transition faults)
-     - not graded, see the known issues
-     -
-     - ``make faults-full``
 
-Coverage figures come from a fixed random sample of 2,000 faults of the
-collapsed lists (seed 1), with 95% Wilson intervals, and a difference of two
-runs is graded on the same faults with the interval of a paired difference. The
-target is set against the coverage over every fault. The hold cost is the
-coverage with holding off minus that with holding on, so a negative cost means
-that holding detected more faults.
+The coverage figures of ``make faults-full`` are over the full collapsed lists
+(365,966 stuck-at and 501,652 transition faults), so they carry no sampling
+interval. The target is set against the coverage over every fault. The uniform
+and hold figures come from ``make faults``, a fixed random sample of 2,000
+faults (seed 1) with 95% Wilson intervals, where a difference of two runs is
+graded on the same faults with the interval of a paired difference. The hold
+cost is the coverage with holding off minus that with holding on, so a negative
+cost means that holding detected more faults. They were not graded on the full
+lists, because that grades two more logs of the POST length, and the run below
+already took the time we had.
 
-The undetected faults of the 4,096 POST patterns split as follows (2,000-fault
-samples, ``make faults``):
+The full lists were graded with::
+
+  make faults-full JOBS=3
+
+on the 8-core machine, shared with two layout runs and other simulations (load
+average 11 to 17). The RTL log of the POST program (``netlist_run``, 845 s) came
+from an earlier start with ``JOBS=2``, which we stopped after 30 minutes
+because the grader printed no progress until the end of a list. It now prints
+the faults graded and detected, and the proofs done, as each chunk finishes.
+On 3 processes the setup took 6 s, the stuck-at simulation 1,477 s, its SAT
+proofs (15,037 miters) 1,162 s and the transition simulation 728 s. The
+transition proofs were then stopped unfinished. The 2,000-fault sample sent 671
+transition faults to the solver, which scales to about 168,000 miters on the
+full list, and a stuck-at miter took 0.23 s on one process of this machine, so
+the transition proofs would need about 3.5 hours on 3 processes.
+
+The sampled figures agree with the full lists. Every full-list figure lies
+inside the 95% interval of the ``make faults`` sample: stuck-at 88.17% against
+86.4 to 89.3, without proven-untestable faults 92.33% against 91.3 to 93.7, and
+transition 55.37% against 53.8 to 58.1.
+
+The ``fault_grade`` test of ``make test`` grades 300 sampled faults of each
+list on the first 64 POST patterns only, so we checked it against the full
+lists graded on its own log, without proofs::
+
+  build/venv/bin/python dv/fault/fault_grade.py \
+    build/tests/fault_grade/ci.patterns --model stuck transition --sample 0 --jobs 3
+
+This took 252 s. Both full-list figures lie inside the test's intervals, and so
+do the full-list figures with the tied faults removed, which are lower bounds of
+the figures without proven-untestable faults:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - 64 POST patterns
+     - ``fault_grade`` (300-fault sample)
+     - full list
+   * - stuck-at, every fault
+     - 80.00% (75.1 to 84.1)
+     - 78.98% (289,024 of 365,966)
+   * - stuck-at, without proven-untestable faults
+     - 83.33% (78.6 to 87.2)
+     - 82.49% (tied only, 289,024 of 350,392)
+   * - transition, every fault
+     - 28.00% (23.2 to 33.3)
+     - 31.42% (157,607 of 501,652)
+   * - transition, without proven-untestable faults
+     - 32.68% (27.2 to 38.6)
+     - 34.28% (tied only, 157,607 of 459,822)
+
+The undetected faults of the 4,096 POST patterns split as follows (full lists,
+``make faults-full``):
 
 .. list-table::
    :header-rows: 1
@@ -1150,40 +1202,44 @@ samples, ``make faults``):
    * - class
      - stuck-at
      - transition
-     - proven untestable (stuck-at and transition)
+     - proven untestable
    * - tied by test-mode constants
-     - 96
-     - 180
+     - 15,574
+     - 41,830
      - all, by constant propagation
    * - no structural path to an observed cell
-     - 2
-     - 3
-     - 2 and 3 by SAT
+     - 383
+     - 428
+     - stuck-at all by SAT, transition not finished
    * - cross-domain only
      - 0
-     - 76
-     - 76 by SAT
+     - 21,196
+     - transition not finished
    * - never excited
-     - 15
-     - 375
-     - none
+     - 2,494
+     - 88,621
+     - stuck-at none, transition not finished
    * - excited but not propagated
-     - 129
-     - 247
-     - 3 and 2 by SAT
+     - 24,858
+     - 71,796
+     - stuck-at 553 by SAT, transition not finished
    * - undetected in all
-     - 242
-     - 881
-     - 101 and 261
+     - 43,309
+     - 223,871
+     - stuck-at 16,510, transition 41,830
 
-Of the 141 undetected stuck-at faults that are neither tied nor proven, 70
-showed a one-frame test in simulation (their effect reached a useful flop but
-not an observed cell by the end of the window) and 71 have one by SAT, so they
-are random-pattern resistant rather than redundant. Of the transition faults,
-30 showed a one-frame test in simulation and 590 have one by SAT. The program
-is the POST program of the testbench: generated weight sets, a schedule of 128
-patterns per set, 4 core and 4 half pulses, density 12 on every chain and
-chains 20 and 21 masked.
+Of the 26,799 undetected stuck-at faults that are neither tied nor proven,
+12,698 showed a one-frame test in simulation (their effect reached a useful flop
+but not an observed cell by the end of the window) and 14,098 have one by SAT,
+so they are random-pattern resistant rather than redundant. Three proofs hit
+the conflict budget and stay in the denominator. For the transition faults only
+the tied ones are proven. In the 2,000-fault sample every cross-domain-only
+fault that went to the solver was proven redundant (76 of 76). If every one of
+the 21,196, and the 428 without a path, were proven too, the figure without
+proven-untestable faults would be 63.39% (277,781 of 438,198). That is a
+projection, not a measurement. The program is the POST program of the testbench:
+generated weight sets, a schedule of 128 patterns per set, 4 core and 4 half
+pulses, density 12 on every chain and chains 20 and 21 masked.
 
 Layout
 ------
@@ -1242,23 +1298,25 @@ Known issues
 
    * - issue
      - reason
-   * - stuck-at coverage 87.90% against 95%
+   * - stuck-at coverage 88.17% against 95%
      - Missed after two programs: hand-made weight sets with 2 core and 2 half
-       pulses (87.05%), then sets chosen on the netlist by ``make weights``
-       with 4 and 4 pulses (87.90%, within the first one's interval). Of the
-       242 undetected sampled faults, 96 are tied by the test-mode constants,
-       2 have no path to an observed cell, 15 were never excited and 129 were
-       excited but not propagated. Most of the last two classes sit behind the
-       wide comparators and decoders of the CUT, which keeps them. We reason,
-       without having measured it, that a per-chain weight cannot bias them
-       because one chain carries compare bits of both polarities.
-   * - transition coverage 55.95% against 85%
-     - Missed after the same two programs (52.40%, then 55.95% with every
-       consecutive pulse pair graded). Of the 881 undetected sampled faults,
-       180 are tied, 3 have no path, 76 are cross-domain only, 375 never made
-       a transition and 247 were launched but not propagated.
+       pulses (87.05% on a sample), then sets chosen on the netlist by
+       ``make weights`` with 4 and 4 pulses (88.17% on the full list). Of the
+       43,309 undetected faults, 15,574 are tied by the test-mode constants,
+       383 have no path to an observed cell, 2,494 were never excited and
+       24,858 were excited but not propagated. Most of the last two classes sit
+       behind the wide comparators and decoders of the CUT, which keeps them.
+       We reason, without having measured it, that a per-chain weight cannot
+       bias them because one chain carries compare bits of both polarities.
+   * - transition coverage 55.37% against 85%
+     - Missed after the same two programs (52.40% on a sample, then 55.37% on
+       the full list with every consecutive pulse pair graded). Of the 223,871
+       undetected faults, 41,830 are tied, 428 have no path, 21,196 are
+       cross-domain only, 88,621 never made a transition and 71,796 were
+       launched but not propagated.
    * - weighted over uniform +3.90 points against 5
-     - Missed after the same two programs (+3.50, then +3.90 points).
+     - Missed after the same two programs (+3.50, then +3.90 points), both on
+       the 2,000-fault sample. Not graded on the full lists.
    * - ``make pnr`` of ``lb_mfg`` not finished
      - The layout reached clock tree synthesis with a worst setup slack of
        −3.6 ps on the APB read path (``addr`` register of ``lb_acc``, clock
@@ -1282,16 +1340,13 @@ Known issues
      - ``dv/fault/run.sh`` does not pass plusargs to its simulation, so
        ``fault_grade`` writes no data of its own and is waived. The ``pwr`` unit
        test runs three seeds into one file, so only the last seed counts.
-   * - full fault lists
-     - Not graded. ``make faults-full`` was started with ``JOBS=4`` at nice 10
-       on a machine shared with other runs (load about 32 on 8 cores), its
-       workers got under a tenth of a core each, and it was stopped unfinished.
-       A 4,000-fault sample of either list takes about 23 s of processor time
-       on that machine (setup included), which puts the simulation of the full
-       lists near 35 minutes (stuck-at) and 50 minutes (transition) of one
-       core. The SAT proofs are the long part of the transition list, because
-       about a third of its undetected faults have no one-frame test in
-       simulation and go to the solver.
+   * - transition proofs and full-list uniform and hold figures not run
+     - ``make faults-full`` graded both full lists and proved the stuck-at
+       faults, and was stopped in the transition proofs, which would take
+       about 3.5 hours on 3 processes (see Measured figures). The transition
+       figure without proven-untestable faults therefore removes only the tied
+       faults. The weighted-over-uniform and hold-cost figures stay on the
+       2,000-fault sample of ``make faults``.
    * - one-frame redundancy proofs
      - A fault is proven redundant only when no state of one frame lets it
        reach a useful flop, and a transition proof ignores the launch

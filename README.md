@@ -121,14 +121,13 @@ but are reported apart and not counted.
 | interval signatures, RTL against the kyupy netlist and fold model | bit for bit on every interval checked (POST program cut to 2 intervals of 64 patterns, and a mixed run with unequal chains, holding and a set switch on a reseed) | bit for bit | `make test TESTS="netlist_sig_default netlist_sig_mixed"` |
 | chains that can capture an X (4 core then 4 half pulses) | 20 and 21, equal to `x_source_chains` | contained | `make xreach` |
 | mean CUT toggles per shift cycle, hold on (d = 12) against hold off | 28.1% | at most 30% | `make toggles` |
-| stuck-at coverage, 4,096 POST patterns, over every fault (set against the target) | 87.90% (1,758 of a 2,000-fault sample, 86.4 to 89.3) | 95%, missed | `make faults` |
-| the same without the 101 sampled faults proven untestable (96 tied by test-mode constants, 5 redundant by SAT) | 92.58% (1,758 of 1,899, 91.3 to 93.7) | | `make faults` |
-| transition coverage, same patterns, every consecutive pulse pair of 4 core and 4 half pulses, over every fault (set against the target) | 55.95% (1,119 of a 2,000-fault sample, 53.8 to 58.1) | 85%, missed | `make faults` |
-| the same without the 261 sampled faults proven untestable (180 tied, 81 redundant by SAT) | 64.35% (1,119 of 1,739, 62.1 to 66.6) | | `make faults` |
-| stuck-at coverage of 4,096 uniform patterns without holding | 84.00% (82.3 to 85.5) | | `make faults` |
-| weighted over uniform stuck-at, same sample | +3.90 points (+2.7 to +5.1) | at least 5, missed | `make faults` |
-| stuck-at cost of holding at d = 12, 4,096 POST patterns, same sample | +0.20 points (−0.56 to +0.96) | at most 2 | `make faults` |
-| full collapsed lists (365,966 stuck-at, 501,652 transition faults) | not graded | | `make faults-full` |
+| stuck-at coverage, 4,096 POST patterns, over every fault of the full collapsed list (set against the target) | 88.17% (322,657 of 365,966) | 95%, missed | `make faults-full` |
+| the same without the 16,510 faults proven untestable (15,574 tied by test-mode constants, 936 redundant by SAT) | 92.33% (322,657 of 349,456) | | `make faults-full` |
+| transition coverage, same patterns, every consecutive pulse pair of 4 core and 4 half pulses, over every fault of the full collapsed list (set against the target) | 55.37% (277,781 of 501,652) | 85%, missed | `make faults-full` |
+| the same without the 41,830 faults tied by test-mode constants (SAT proofs not finished, so a lower bound) | 60.41% (277,781 of 459,822) | | `make faults-full` |
+| stuck-at coverage of 4,096 uniform patterns without holding, 2,000-fault sample | 84.00% (82.3 to 85.5) | | `make faults` |
+| weighted over uniform stuck-at, 2,000-fault sample | +3.90 points (+2.7 to +5.1) | at least 5, missed | `make faults` |
+| stuck-at cost of holding at d = 12, 4,096 POST patterns, 2,000-fault sample | +0.20 points (−0.56 to +0.96) | at most 2 | `make faults` |
 | `rtl/` line and branch coverage, `lb_field` | 99.1% of lines (551 of 556), 99.1% of branches (425 of 429) | 90% each | `make coverage` |
 | `rtl/` line and branch coverage, `lb_mfg` | 99.3% of lines (667 of 672), 99.3% of branches (566 of 570) | 90% each | `make coverage` |
 | cover points of the test plan | 70 of 70 hit | every one | `make coverage` |
@@ -148,18 +147,25 @@ Each line is a missed target, a check that is not met or not run, or a
 weakness found, with its reason. `doc/verification.rst` gives the detail and
 the cause split of the undetected faults.
 
-- Stuck-at coverage is 87.90% against 95%, after two programs (hand-made weight
-  sets, then sets chosen on the netlist by `make weights`). Of the 242
-  undetected sampled faults 96 are tied by the test-mode constants, and we
-  believe, without having measured it, that most of the rest sit behind the
-  wide comparators and decoders, which a per-chain weight cannot bias.
-- Transition coverage is 55.95% against 85%, after the same two programs and
-  with 4 core and 4 half pulses graded pair by pair. 375 of the 881 undetected
-  sampled faults never made a transition and 247 were launched but not
-  propagated.
+- Stuck-at coverage is 88.17% over the full list against 95%, after two
+  programs (hand-made weight sets, then sets chosen on the netlist by
+  `make weights`). Of the 43,309 undetected faults 15,574 are tied by the
+  test-mode constants, and we believe, without having measured it, that most
+  of the rest sit behind the wide comparators and decoders, which a per-chain
+  weight cannot bias.
+- Transition coverage is 55.37% over the full list against 85%, after the same
+  two programs and with 4 core and 4 half pulses graded pair by pair. 88,621 of
+  the 223,871 undetected faults never made a transition and 71,796 were
+  launched but not propagated.
 - Weighted patterns beat uniform ones by 3.90 points against the 5 required.
-- The full fault lists have not been graded. `make faults-full` exists, and
-  the figures above come from a fixed 2,000-fault sample.
+  This and the hold cost are measured on the 2,000-fault sample of
+  `make faults` only, because grading two more logs on the full list did not
+  fit beside the full run.
+- The SAT proofs of the undetected transition faults were not finished.
+  `make faults-full` was stopped after the simulation of the full transition
+  list, because about 168,000 proofs at 0.23 s each would take about 3.5 hours
+  on 3 processes. The transition figure without proven-untestable faults
+  therefore removes only the tied faults.
 - The X-source chains were not restitched, so chain 21 also carries 232 cells
   of the stimulation program table whose write logic is never observed.
 - The `lb_mfg` layout is not finished. It reached clock tree synthesis at
