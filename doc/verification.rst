@@ -1116,29 +1116,30 @@ Measured figures
      - 60.41% (277,781 of 459,822), a lower bound
      -
      - ``make faults-full``
-   * - stuck-at coverage, 4,096 uniform patterns without holding
-     - 84.00% (82.3 to 85.5)
+   * - stuck-at coverage, 4,096 uniform patterns without holding, every fault
+     - 84.23% (308,239 of 365,966)
      -
-     - ``make faults`` (2,000-fault sample)
+     - ``make faults-full``
    * - weighted over uniform stuck-at
-     - +3.90 points (+2.7 to +5.1)
+     - +3.94 points (14,418 faults)
      - at least 5 points
-     - ``make faults`` (2,000-fault sample)
+     - ``make faults-full``
+   * - stuck-at coverage, 4,096 POST patterns with holding off, every fault
+     - 88.32% (323,226 of 365,966)
+     -
+     - ``make faults-full``
    * - stuck-at cost of holding at d = 12, 4,096 patterns
-     - +0.20 points (−0.56 to +0.96)
+     - +0.16 points (569 faults)
      - at most 2 points
-     - ``make faults`` (2,000-fault sample)
+     - ``make faults-full``
 
 The coverage figures of ``make faults-full`` are over the full collapsed lists
 (365,966 stuck-at and 501,652 transition faults), so they carry no sampling
-interval. The target is set against the coverage over every fault. The uniform
-and hold figures come from ``make faults``, a fixed random sample of 2,000
-faults (seed 1) with 95% Wilson intervals, where a difference of two runs is
-graded on the same faults with the interval of a paired difference. The hold
-cost is the coverage with holding off minus that with holding on, so a negative
-cost means that holding detected more faults. They were not graded on the full
-lists, because that grades two more logs of the POST length, and the run below
-already took the time we had.
+interval. The target is set against the coverage over every fault. The
+weighted-over-uniform figure is the coverage of the POST log minus that of the
+uniform log, and the hold cost is the coverage of the hold-off log minus that
+of the POST log, so a negative cost means that holding detected more faults.
+Both are taken on the same full stuck-at list, so they are exact too.
 
 The full lists were graded with::
 
@@ -1156,14 +1157,49 @@ transition faults to the solver, which scales to about 168,000 miters on the
 full list, and a stuck-at miter took 0.23 s on one process of this machine, so
 the transition proofs would need about 3.5 hours on 3 processes.
 
-The sampled figures agree with the full lists. Every full-list figure lies
-inside the 95% interval of the ``make faults`` sample: stuck-at 88.17% against
-86.4 to 89.3, without proven-untestable faults 92.33% against 91.3 to 93.7, and
-transition 55.37% against 53.8 to 58.1.
+The uniform and hold-off logs (``netlist_run``, 1,373 s and 1,345 s, run at the
+same time as the POST log) were graded after that run, by hand, with the two
+commands that ``make faults-full`` now ends with (``fault_grade.py`` on each
+log with ``--model stuck --sample 0``), on 3 processes each. They took 797 s
+and 896 s.
+
+The sampled figures agree with the full lists. Every full-list figure that
+was measured lies inside the 95% interval of the 2,000-fault sample of
+``make faults``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - 4,096 patterns
+     - ``make faults`` (2,000-fault sample)
+     - ``make faults-full``
+   * - stuck-at, every fault
+     - 87.90% (86.4 to 89.3)
+     - 88.17%
+   * - stuck-at, without proven-untestable faults
+     - 92.58% (91.3 to 93.7)
+     - 92.33%
+   * - transition, every fault
+     - 55.95% (53.8 to 58.1)
+     - 55.37%
+   * - transition, without proven-untestable faults
+     - 64.35% (62.1 to 66.6)
+     - not finished (60.41% with the tied faults removed)
+   * - stuck-at, uniform without holding
+     - 84.00% (82.3 to 85.5)
+     - 84.23%
+   * - weighted over uniform
+     - +3.90 points (+2.7 to +5.1)
+     - +3.94 points
+   * - hold cost
+     - +0.20 points (−0.56 to +0.96)
+     - +0.16 points (569 faults)
 
 The ``fault_grade`` test of ``make test`` grades 300 sampled faults of each
 list on the first 64 POST patterns only, so we checked it against the full
-lists graded on its own log, without proofs::
+lists graded on its own log, without proofs, after
+``make test TESTS=fault_grade`` (153 s, PASS)::
 
   build/venv/bin/python dv/fault/fault_grade.py \
     build/tests/fault_grade/ci.patterns --model stuck transition --sample 0 --jobs 3
@@ -1314,9 +1350,9 @@ Known issues
        undetected faults, 41,830 are tied, 428 have no path, 21,196 are
        cross-domain only, 88,621 never made a transition and 71,796 were
        launched but not propagated.
-   * - weighted over uniform +3.90 points against 5
-     - Missed after the same two programs (+3.50, then +3.90 points), both on
-       the 2,000-fault sample. Not graded on the full lists.
+   * - weighted over uniform +3.94 points against 5
+     - Missed after the same two programs (+3.50 on a sample, then +3.94
+       points on the full list).
    * - ``make pnr`` of ``lb_mfg`` not finished
      - The layout reached clock tree synthesis with a worst setup slack of
        −3.6 ps on the APB read path (``addr`` register of ``lb_acc``, clock
@@ -1340,13 +1376,12 @@ Known issues
      - ``dv/fault/run.sh`` does not pass plusargs to its simulation, so
        ``fault_grade`` writes no data of its own and is waived. The ``pwr`` unit
        test runs three seeds into one file, so only the last seed counts.
-   * - transition proofs and full-list uniform and hold figures not run
-     - ``make faults-full`` graded both full lists and proved the stuck-at
+   * - transition proofs not finished
+     - ``make faults-full`` graded every full list and proved the stuck-at
        faults, and was stopped in the transition proofs, which would take
        about 3.5 hours on 3 processes (see Measured figures). The transition
        figure without proven-untestable faults therefore removes only the tied
-       faults. The weighted-over-uniform and hold-cost figures stay on the
-       2,000-fault sample of ``make faults``.
+       faults.
    * - one-frame redundancy proofs
      - A fault is proven redundant only when no state of one frame lets it
        reach a useful flop, and a transition proof ignores the launch

@@ -64,7 +64,11 @@ case "$mode" in
     ;;
   full)
     weighted_log
+    KEEP_LOGS=1 log uniform +weights=uniform +hold=off
+    KEEP_LOGS=1 log hold_off +hold=off
     grade "$out/weighted.patterns" --model stuck transition --sample 0 --prove --jobs "$jobs"
+    grade "$out/uniform.patterns" --model stuck --sample 0 --jobs "$jobs"
+    grade "$out/hold_off.patterns" --model stuck --sample 0 --jobs "$jobs"
     ;;
   *)
     echo "unknown mode $mode"

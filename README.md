@@ -86,7 +86,7 @@ checks and the constant check) in parallel and ends with a line
 | `make weights` | regenerates the POST weight sets and schedule (`dv/tests/cases/post_weights.svh`) from the CUT netlist with `dv/program/select_weights.py` |
 | `make netlist`, `make netlist-check`, `make xreach` | the CUT gate netlist in kyupy: signatures and X reach |
 | `make faults` | stuck-at and transition fault grading of the CUT netlist on a fixed 2,000-fault sample, weighted against uniform patterns and hold off against hold on, at 4,096 patterns |
-| `make faults-full` | the full collapsed stuck-at and transition lists, spread over `JOBS` processes (default `nproc`) |
+| `make faults-full` | the full collapsed stuck-at and transition lists of the POST program, and the full stuck-at list of the uniform and hold-off runs, spread over `JOBS` processes (default `nproc`) |
 | `make toggles` | mean CUT toggles per shift cycle with holding off and on |
 | `make synth` | ASAP7 synthesis of each build in the OpenROAD flow (`build/synth/<build>`) and its timing before placement at 600 MHz |
 | `make pnr` | layout of each build whole in the OpenROAD flow (`build/pnr/<build>`), checked by `syn/pnr_report.tcl`; `NUM_CORES` defaults to `nproc` |
@@ -125,9 +125,9 @@ but are reported apart and not counted.
 | the same without the 16,510 faults proven untestable (15,574 tied by test-mode constants, 936 redundant by SAT) | 92.33% (322,657 of 349,456) | | `make faults-full` |
 | transition coverage, same patterns, every consecutive pulse pair of 4 core and 4 half pulses, over every fault of the full collapsed list (set against the target) | 55.37% (277,781 of 501,652) | 85%, missed | `make faults-full` |
 | the same without the 41,830 faults tied by test-mode constants (SAT proofs not finished, so a lower bound) | 60.41% (277,781 of 459,822) | | `make faults-full` |
-| stuck-at coverage of 4,096 uniform patterns without holding, 2,000-fault sample | 84.00% (82.3 to 85.5) | | `make faults` |
-| weighted over uniform stuck-at, 2,000-fault sample | +3.90 points (+2.7 to +5.1) | at least 5, missed | `make faults` |
-| stuck-at cost of holding at d = 12, 4,096 POST patterns, 2,000-fault sample | +0.20 points (−0.56 to +0.96) | at most 2 | `make faults` |
+| stuck-at coverage of 4,096 uniform patterns without holding, full list | 84.23% (308,239 of 365,966) | | `make faults-full` |
+| weighted over uniform stuck-at, full list | +3.94 points (14,418 faults) | at least 5, missed | `make faults-full` |
+| stuck-at cost of holding at d = 12, 4,096 POST patterns, full list | +0.16 points (569 faults) | at most 2 | `make faults-full` |
 | `rtl/` line and branch coverage, `lb_field` | 99.1% of lines (551 of 556), 99.1% of branches (425 of 429) | 90% each | `make coverage` |
 | `rtl/` line and branch coverage, `lb_mfg` | 99.3% of lines (667 of 672), 99.3% of branches (566 of 570) | 90% each | `make coverage` |
 | cover points of the test plan | 70 of 70 hit | every one | `make coverage` |
@@ -157,10 +157,8 @@ the cause split of the undetected faults.
   two programs and with 4 core and 4 half pulses graded pair by pair. 88,621 of
   the 223,871 undetected faults never made a transition and 71,796 were
   launched but not propagated.
-- Weighted patterns beat uniform ones by 3.90 points against the 5 required.
-  This and the hold cost are measured on the 2,000-fault sample of
-  `make faults` only, because grading two more logs on the full list did not
-  fit beside the full run.
+- Weighted patterns beat uniform ones by 3.94 points on the full stuck-at
+  list against the 5 required.
 - The SAT proofs of the undetected transition faults were not finished.
   `make faults-full` was stopped after the simulation of the full transition
   list, because about 168,000 proofs at 0.23 s each would take about 3.5 hours
