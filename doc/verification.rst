@@ -1015,9 +1015,10 @@ Exclusions are kept in ``dv/coverage_waivers``, each with its reason, and
   number and a piece of its text. ``make coverage`` fails if the line no longer
   reads that text, so a waiver never moves to another line unnoticed.
 
-The figures below are from ``make coverage`` after a full ``make test`` of
-the integrated tree, with the data of every test that writes it. Every cover
-point was hit.
+The figures below are from ``make coverage`` in the ``.ci/run`` of the final
+tree described under continuous integration, after its full ``make test`` (59
+tests). Every cover point was hit (70 of 70) and no line or branch of ``rtl/``
+is left uncovered outside the waivers.
 
 .. list-table::
    :header-rows: 1
@@ -1028,9 +1029,9 @@ point was hit.
      - branches
      - expressions
    * - ``lb_acc``
-     - 193 of 193 (100.0%)
-     - 171 of 174 (98.3%)
-     - 179 of 180 (99.4%)
+     - 122 of 122 (100.0%)
+     - 52 of 52 (100.0%)
+     - 83 of 83 (100.0%)
    * - ``lb_clk_gate``
      - 1 of 1 (100.0%)
      - 2 of 2 (100.0%)
@@ -1060,9 +1061,9 @@ point was hit.
      - 2 of 2 (100.0%)
      - 2 of 2 (100.0%)
    * - ``lb_jtag_bridge``
-     - 46 of 46 (100.0%)
-     - 58 of 58 (100.0%)
-     - 45 of 45 (100.0%)
+     - 52 of 52 (100.0%)
+     - 65 of 65 (100.0%)
+     - 60 of 60 (100.0%)
    * - ``lb_occ``
      - 77 of 77 (100.0%)
      - 45 of 45 (100.0%)
@@ -1072,9 +1073,9 @@ point was hit.
      - 14 of 14 (100.0%)
      - 29 of 29 (100.0%)
    * - ``lb_pwr``
-     - 66 of 71 (93.0%)
-     - 49 of 50 (98.0%)
-     - 63 of 64 (98.4%)
+     - 66 of 66 (100.0%)
+     - 49 of 49 (100.0%)
+     - 61 of 61 (100.0%)
    * - ``lb_rst_sync``
      - 1 of 1 (100.0%)
      - 2 of 2 (100.0%)
@@ -1104,21 +1105,25 @@ point was hit.
      - 73 of 73 (100.0%)
      - 48 of 48 (100.0%)
    * - ``lb_field``
-     - 551 of 556 (99.1%)
-     - 425 of 429 (99.1%)
-     - 654 of 658 (99.4%)
+     - 480 of 480 (100.0%)
+     - 306 of 306 (100.0%)
+     - 556 of 558 (99.6%)
    * - ``lb_mfg``
-     - 667 of 672 (99.3%)
-     - 566 of 570 (99.3%)
-     - 764 of 768 (99.5%)
+     - 602 of 602 (100.0%)
+     - 454 of 454 (100.0%)
+     - 681 of 683 (99.7%)
 
-Four holes remained in that data. Three were ``else`` arms of the former read
-decode of ``lb_acc`` (an unaligned address, and MODE and COMP_MASK in the field
-build). The read view is now a registered word select (design document,
-section Register file), which has no such arms. Those reads are still checked
-by ``acc``, which reads every word address below 0x1000 and 64 unaligned ones
-in two field configurations and a manufacturing one against the register
-table.
+An earlier full run, before the read view of ``lb_acc`` became a registered
+word select, left four holes. Three were ``else`` arms of the former read
+decode (an unaligned address, and MODE and COMP_MASK in the field build). The
+new read view (design document, section Register file) has no such arms, and
+those reads are still checked by ``acc``, which reads every word address below
+0x1000 and 64 unaligned ones in two field configurations and a manufacturing
+one against the register table. The functions that give each read word its
+address and its presence in a build (``read_address`` and ``read_present``) are
+evaluated at elaboration only, and Verilator still gives their lines points
+that never count, so ``dv/coverage_waivers`` excludes them like the constant
+function of ``lb_seq_check``.
 
 The fourth, ``lb_pwr`` lines 231 to 235, is excluded in ``dv/coverage_waivers``
 because ``lb_core`` cannot reach it. It is the arm of ``ST_ISO_HOLD`` taken when
@@ -1128,39 +1133,10 @@ cycle of a run). POST_PENDING is set only by the reset, which also puts
 ``lb_pwr`` in ``ST_RERESET``, and afterwards it only falls. ``lb_pwr`` enters
 the quiet hold from ``ST_IDLE`` or from a quiet ``ST_RERESET``, and in both a
 set ``hold_reset`` wins and leads to ``ST_IDLE``, so the quiet hold is only
-entered with POST_PENDING already clear. The ``iso`` proof asserts this (full,
-17 s with ``make formal PROOFS=iso``), and ``a_post_not_in_quiet_hold`` in
-``lb_core`` checks it in the top-level tests (run so far in ``apb_run``,
-``pmu_cases``, ``regacc``, ``post_retry`` and ``reset_cases_post``, which all
-pass). In a copy of the harness, the
-same assertion without ``hold_reset`` failed at step 20, so the quiet hold
-itself is reached there.
-
-The table above predates the new read view and this waiver. The functions that give each read word its
-address and its presence in a build (``read_address`` and ``read_present``) are
-evaluated at elaboration only, and Verilator still gives their lines points that
-never count, so ``dv/coverage_waivers`` excludes them like the constant function
-of ``lb_seq_check``. ``make test TESTS="apb_run pmu_cases acc pwr"`` and
-``make test TESTS="regacc tap decomp"`` on the new tree, followed by
-``make coverage``, gave the figures below for the two changed modules. The full
-``make test`` has not been run on it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 24 24 24
-
-   * - module
-     - lines
-     - branches
-     - expressions
-   * - ``lb_acc``
-     - 122 of 122 (100.0%)
-     - 52 of 52 (100.0%)
-     - 83 of 83 (100.0%)
-   * - ``lb_pwr``
-     - 66 of 66 (100.0%)
-     - 49 of 49 (100.0%)
-     - 61 of 61 (100.0%)
+entered with POST_PENDING already clear. The ``iso`` proof asserts this, and
+``a_post_not_in_quiet_hold`` in ``lb_core`` checks it in every top-level test.
+In a copy of the harness, the same assertion without ``hold_reset`` failed at
+step 20, so the quiet hold itself is reached there.
 
 Continuous integration
 ----------------------
@@ -1184,17 +1160,60 @@ unchanged file. The test program of the field testbench is one coroutine of
 about 14 MB, which cannot be split. Every file over 4 MB is compiled at ``-O0``
 and every other file at ``-O1``.
 
-The table gives one full ``.ci/run`` from a fresh clone with an empty HOME on
-an 8-core machine. A layout run of 3 threads, a fault grading run and a
-gate-level build shared the machine, so the load average was 10 to 16. The
-run took 2,303 s and ended with 88 passed and 2 failed. The CUT self-test
-(``cut``) reached its time-out of 600 s, which has since been raised to
-1,200 s (it took 532 s in an earlier run), and mutant m07 was reported gone
-because the formatter had realigned its line, which the tool now matches with
-white space folded (m07 is killed by ``acc``). A second full run on the tree
-before the one-hot read select of ``lb_acc``, with only the layout run beside
-it for most of the time, passed with 90 passed and 0 failed in 1,985 s (``make test`` 936 s, ``make formal`` 398 s,
-``make mutants`` 607 s).
+The table gives two full runs of ``.ci/run``, each from a fresh clone with an
+empty HOME. The eight-core run is of the final tree. It shared the machine
+with two layout runs (7 threads) and the two-core run, at a load average of 7
+to 19, and ended with 92 passed and 0 failed in 2,723 s. The two-core run was
+pinned to two cores with ``taskset``, so that ``nproc`` and the runners saw
+two, and ran on the tree before the last merges (the JTAG proofs with a
+periodic ``tck``, the shared test harness, the release test and the full fault
+figures), with 57 tests and 4 counted proofs. It ended with 90 passed and 0
+failed in 7,130 s. The two pinned cores were not kept free of the other work,
+which held the load average of the machine at 11 to 19, so the run had only
+part of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 18 18 20
+
+   * - step
+     - 8 cores
+     - 2 cores
+     - measured by
+   * - ``make lint``, each build
+     - 2 s
+     - 5 s
+     - ``.ci/run``
+   * - ``make test``
+     - 1,120 s (59 tests)
+     - 3,227 s (57 tests)
+     - ``.ci/run``
+   * - ``make elab``, ``make coverage``
+     - 6 s, 3 s
+     - 10 s, 4 s
+     - ``.ci/run``
+   * - ``make formal``
+     - 520 s (8 proofs, two of them known issues)
+     - 445 s (6 proofs, two of them known issues)
+     - ``.ci/run``
+   * - ``make mutants`` (30 mutants, 4 eqy proofs)
+     - 1,020 s
+     - 3,369 s
+     - ``.ci/run``
+   * - whole run
+     - 2,723 s
+     - 7,130 s
+     - ``.ci/run``
+
+The two-core run ended 70 s inside the two hours that a run may take, which is
+not the margin that CI asks for. Its cores were shared, so a machine of two
+free cores should take less, but that has not been measured. ``make test`` and
+``make mutants`` take most of the time, because the longest tests
+(``post_retry``, ``post_default``, ``cut`` and ``regacc``) are single-threaded
+simulations of several minutes each and every mutant builds and runs its
+tests again.
+
+Earlier measurements of single steps:
 
 .. list-table::
    :header-rows: 1
@@ -1203,24 +1222,6 @@ it for most of the time, passed with 90 passed and 0 failed in 1,985 s (``make t
    * - step
      - time
      - measured by
-   * - ``make lint``, each build
-     - 2 s
-     - ``.ci/run``
-   * - ``make test`` (57 tests)
-     - 1,217 s
-     - ``.ci/run``
-   * - ``make elab``, ``make coverage``
-     - 5 s, 3 s
-     - ``.ci/run``
-   * - ``make formal`` (6 proofs, two of them known issues)
-     - 396 s
-     - ``.ci/run``
-   * - ``make mutants`` (30 mutants, 3 eqy proofs)
-     - 638 s
-     - ``.ci/run``
-   * - the longest tests, ``post_retry`` and ``post_default``
-     - 934 s and 899 s
-     - ``.ci/run``
    * - the test program coroutine of the field testbench alone, ``-O0``
      - 90 s
      - one compiler, load 13
@@ -1231,12 +1232,6 @@ it for most of the time, passed with 90 passed and 0 failed in 1,985 s (``make t
      - 4.7 and 6.3 s of CPU
      - three runs each
 
-On two cores the run was not timed. An earlier ``make test`` pinned to two
-cores with ``taskset``, while other work kept the machine's load between 25
-and 37, took 3,946 s. The tests are long single-threaded simulations after a
-few large builds, so two cores should take roughly the eight-core time of the
-longest tests plus the builds and the mutants in series, which we estimate
-at 60 to 90 minutes. That estimate has not been checked.
 
 Measured figures
 ----------------
@@ -1533,10 +1528,13 @@ Known issues
    * - release 1.0 not declared
      - The ``lb_mfg`` layout is not finished, and the JTAG proof with a free
        ``tck`` does not decide (below).
-   * - CI on two cores not measured
-     - ``.ci/run`` was timed once on eight cores (see Continuous integration).
-       A two-core machine was not available unloaded, so the fit inside two
-       hours there is estimated, not measured.
+   * - CI on two cores near the two-hour limit
+     - ``.ci/run`` pinned to two cores of the shared machine took 7,130 s, 70 s
+       inside the two hours, on the tree before the last merges (see
+       Continuous integration). The cores were shared with other work, so a
+       free two-core machine should take less, but that is not measured, and
+       the final tree adds two short tests and two proofs of about a minute
+       each. ``make test`` and ``make mutants`` take most of the time.
    * - coverage data of ``fault_grade`` and of two ``pwr`` seeds
      - ``dv/fault/run.sh`` does not pass plusargs to its simulation, so
        ``fault_grade`` writes no data of its own and is waived. The ``pwr`` unit

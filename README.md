@@ -128,18 +128,19 @@ but are reported apart and not counted.
 | stuck-at coverage of 4,096 uniform patterns without holding, full list | 84.23% (308,239 of 365,966) | | `make faults-full` |
 | weighted over uniform stuck-at, full list | +3.94 points (14,418 faults) | at least 5, missed | `make faults-full` |
 | stuck-at cost of holding at d = 12, 4,096 POST patterns, full list | +0.16 points (569 faults) | at most 2 | `make faults-full` |
-| `rtl/` line and branch coverage, `lb_field` | 99.1% of lines (551 of 556), 99.1% of branches (425 of 429), full run before the `lb_acc` read view change | 90% each | `make coverage` |
-| `rtl/` line and branch coverage, `lb_mfg` | 99.3% of lines (667 of 672), 99.3% of branches (566 of 570), full run before the `lb_acc` read view change | 90% each | `make coverage` |
+| `rtl/` line and branch coverage, `lb_field` | 100% of lines (480 of 480), 100% of branches (306 of 306), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
+| `rtl/` line and branch coverage, `lb_mfg` | 100% of lines (602 of 602), 100% of branches (454 of 454), same | 90% each | `make coverage` |
 | cover points of the test plan | 70 of 70 hit | every one | `make coverage` |
-| formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window bounded to depth 56, JTAG access with a periodic `tck` of 10 to 12 `clk` periods (depth 264) and of 24 (depth 528) passes in 45 and 58 s, with a free `tck` undecided in CI's 300 s limit (a known issue), at any clock ratio fails on its harness's RESULT 3 rule (a known issue) | every proof decided and passing | `make formal` |
-| deliberate test bugs (mutants) | 30 drawn: 24 killed, 4 proved equivalent by eqy, 2 waived (the rows of `lb_acc` and the five redrawn after its read view changed, 11 in all, run alone) | at most 2 waived | `make mutants`, `scripts/mutants.py run` |
+| formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window bounded to depth 56, JTAG access with a periodic `tck` of 10 to 12 `clk` periods (depth 264) and of 24 (depth 528) passing in 41 and 60 s. JTAG access with a free `tck` is undecided within CI's 300 s, and at any clock ratio it fails on its harness's RESULT 3 rule (both known issues) | every proof decided and passing | `make formal` |
+| deliberate test bugs (mutants) | 30 drawn: 24 killed, 4 proved equivalent by eqy, 2 waived | at most 2 waived | `make mutants` |
 | `lb_field` synthesis on ASAP7, 600 MHz, before placement | 19,919 cells, 2,727 µm², worst setup slack +418 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mfg` synthesis, same, with `tck` at 25 MHz | 24,007 cells, 3,340 µm², worst setup slack +417 ps at the slow corner | no negative slack | `make synth` |
 | `lb_field` layout on ASAP7, 600 MHz, slow (WC) and fast (BC) corners | routed: 20,209 cells, 2,848 µm², every net routed, 0 router DRC violations, worst setup slack +13.4 ps (WC) and +367 ps (BC), worst hold slack +58.9 ps (WC) and +23.5 ps (BC); 116 min on 3 shared cores | every net routed, no DRC violation, no negative slack | `make pnr` |
 | `lb_mfg` layout, same, `tck` 25 MHz | after clock tree synthesis 29,513 instances, 3,699 µm², worst setup slack −3.6 ps (APB read path), hold +0.6 ps; not routed | as above | `make pnr` |
 | synthesized `lb_field`, POST on the CUT model against the reference model | 2 intervals, both signatures bit for bit, every CUT control in every cycle (1,076,251 cycles) | bit for bit | `make gls` |
 | synthesized `lb_field` started from X (Icarus) | every control output known from the reset on (3,000 cycles) | known | `make gls` |
-| `.ci/run` from a fresh clone with an empty HOME, 8 cores shared with a layout run | 1,985 s, 90 passed, 0 failed (test 936 s, formal 398 s, mutants 607 s) | well inside two hours on two cores | `.ci/run` |
+| `.ci/run` from a fresh clone with an empty HOME, 8 cores shared with two layout runs | 2,723 s, 92 passed, 0 failed (test 1,120 s, formal 520 s, mutants 1,020 s) | | `.ci/run` |
+| `.ci/run`, same, pinned to 2 shared cores, tree before the last merges | 7,130 s, 90 passed, 0 failed (test 3,227 s, formal 445 s, mutants 3,369 s) | well inside two hours on two cores, missed | `.ci/run` |
 
 ## Known issues
 
@@ -186,5 +187,7 @@ the cause split of the undetected faults.
 - The gate-level POST in Verilator uses behavioural models of the ASAP7 flops
   and latch, because Verilator runs the library's UDP models with a
   race between flops. The Icarus reset test uses the library's own models.
-- `.ci/run` was timed on eight cores only. Its fit inside two hours on a
-  two-core machine is an estimate (60 to 90 minutes), not a measurement.
+- `.ci/run` pinned to two cores of the shared machine took 7,130 s, only 70 s
+  inside the two hours a run may take, on the tree before the last merges.
+  Its cores were shared with other work, so a free two-core machine should
+  take less, but that is not measured.
