@@ -7,28 +7,51 @@ window that the PMU grants, with the stimulation outputs clamped to safe values
 from the grant until the CUT has been reset again.
 
 ```
-            APB4           PMU req/gnt/abort          JTAG (lb_mfg)   tester channels (lb_mfg)
-              |                  |                         |                  |
-        +-----v------+     +-----v------+            +-----v------+     +-----v------+
-        |  lb_acc    |<--->|  lb_seq    |            |  lb_tap    |     | lb_decomp  |
-        |  registers |     |  start,    |<-----------|  bridge    |     | lb_compact |
-        +-----+------+     |  check,    |            +------------+     +--^------+--+
-              |            |  schedule, |                                  |      |
-              | program    |  compare   |          +------------+          |      |
-              +----------->+-----+------+--------->|  lb_pwr    |--> pmu_req, isolation,
-                                 | pattern         |  kill path |    test mode, CUT reset
-                                 v descriptor      +-----^------+
-        +------------+     +------------+     +-----------+            +------------+
-        |  lb_occ    |---->|  lb_prpg   |---->|  lb_hold  |--> si[31:0] |  lb_cmp    |
-        |  timing    |     |  PRPG and  |     |  hold and |             |  masks and |<-- so[31:0]
-        |  strobes   |     |  weighting |     |  chain in |             |  MISR      |
-        +-----+------+     +------------+     +-----------+             +------------+
-              +--> scan enable, core and half-rate clock enables (through lb_pwr)
+          APB4                    JTAG (lb_mfg)
+            |                          |
+     +------v------+            +------v------+
+     |   lb_acc    |<-----------|   lb_tap    |
+     |  registers  |  register  |   bridge    |
+     +------+------+   access   +------^------+
+            | program                  | STATUS bits
+     +------v------+                   |
+     |   lb_seq    |-------------------+
+     |  starts,    |
+     |  check,     |   run, end  +-------------+
+     |  schedule,  |<----------->|   lb_pwr    |<-- pmu_gnt, pmu_abort
+     |  compare    |             |  PMU, kill  |--> pmu_req, iso_active, stim_out
+     +--^-------+--+             |  path, CUT  |--> test_mode, rst_n, se,
+        |       |                |  controls   |    clk_en_core, clk_en_half
+        |       | pattern        +------^------+
+        |       | descriptor            | scan enable and clock
+        |       |                       | enables, one cycle ahead
+        |       |                +------+------+
+        |       |                |   lb_occ    |
+        |       |                |  pattern    |
+        |       |                |  timing     |
+        |       |                +------+------+
+        |       |                       | strobes to every datapath unit
+        |  +----v--------+        +-----v-------+
+        |  |   lb_prpg   |------->|   lb_hold   |--> si[31:0], so_gate
+        |  |  PRPG and   |        |  holding,   |
+        |  |  weighting  |        |  chain in   |<-- lb_decomp <-- chan_in
+        |  +-------------+        +-------------+    (lb_mfg)
+        | signatures
+     +--+----------+
+     |   lb_cmp    |<-- so[31:0]
+     |  masks and  |
+     |  MISR       |--> lb_compact --> chan_out (lb_mfg)
+     +-------------+
 ```
+
+The program registers feed every unit. The pattern descriptor from `lb_seq`
+and the strobes from `lb_occ` reach `lb_prpg`, `lb_hold` and `lb_cmp` alike.
 
 ## Features
 
-- 32 scan chains of up to 256 cells, with static per-chain lengths; unload
+Both builds:
+
+- 32 scan chains of up to 256 cells, with static per-chain lengths. Unload
   samples beyond a chain's length are masked.
 - 64-bit PRPG on a primitive polynomial with a phase shifter to three bits per
   chain and AND/OR weighting (1/8, 1/4, 1/2, 3/4, 7/8), registered before the
@@ -37,12 +60,12 @@ from the grant until the CUT has been reset again.
 - Shift-toggle suppression with a separate 16-bit hold LFSR, density 0 to 15
   (d/16 per chain per shift) and a per-chain hold enable. Scan-output gating
   released a programmed number of cycles before launch.
-- Exact timing: shift divide 2 to 16, programmed scan-enable dead cycles before
-  the first capture pulse, after the last one and before the first shift edge,
-  1 to 4 launch-on-capture pulses per domain in a core and a half-rate domain,
-  staggered so that no cross-domain path is captured at speed. The block drives
-  clock enables only, never a CUT clock. A run takes
-  T = 24 + N·(L·D + W) + L·D + RERESET + ISO_HOLD + 1 cycles.
+- Exact timing with a shift divide of 2 to 16, programmed scan-enable dead
+  cycles before the first capture pulse, after the last one and before the
+  first shift edge, and 1 to 4 launch-on-capture pulses per domain in a core
+  and a half-rate domain, staggered so that no cross-domain path is captured
+  at speed. The block drives clock enables only, never a CUT clock. A run
+  takes T = 24 + N·(L·D + W) + L·D + RERESET + ISO_HOLD + 1 cycles.
 - Per-chain, per-interval X masks, a 64-bit MISR and a golden compare per
   interval, a failing-interval map and a fail lock. A start whose X-source
   chains are not masked is refused.
@@ -50,8 +73,26 @@ from the grant until the CUT has been reset again.
   that resets the CUT and isolates the stimulation outputs within 4 clock
   cycles of an abort.
 - POST at reset release with retry, periodic test from a timer, APB start.
-- Field build `lb_field` and manufacturing build `lb_mfg` from one
-  configuration struct (`lb_cfg_t`).
+- APB4 register file with a C header (`sw/lb_regs.h`). Both builds take one
+  configuration struct (`lb_cfg_t`), whose POST program is the reset state of
+  the registers.
+
+The manufacturing build `lb_mfg` adds:
+
+- A JTAG TAP, the IEEE 1149.1 state machine with a 4-bit instruction register
+  and codes of our own for IDCODE, REGACC, STATUS and BYPASS. `tck` runs at up
+  to 25 MHz and at most a tenth of the `clk` rate.
+- Register access over JTAG, one access per REGACC scan under the APB rules,
+  with a result code. It is served in a cycle without an APB access phase, and
+  a JTAG start ranks between POST and APB.
+- A STATUS data register that shows the run bits of one `clk` cycle.
+- Compressed scan from a tester. A 4-input linear decompressor (a 32-bit ring
+  and a phase shifter to the 32 chains, 8 fill periods per load) feeds the
+  chain inputs, and a 32-to-4 XOR compactor with a per-chain mask gives
+  registered channel outputs.
+- Readable interval signatures (SIG_LO and SIG_HI).
+
+The field build `lb_field` contains none of this logic.
 
 ## Documents
 
@@ -67,8 +108,9 @@ from the grant until the CUT has been reset again.
 
 The test command is `make test`. It runs every test of `dv/tests.list` (unit
 testbenches, the CUT model self-test, the top-level tests of both builds, the
-same PMU, reset and JTAG tests with the synchronizer model on, the netlist
-checks and the constant check) in parallel and ends with a line
+same PMU, reset and JTAG tests with the synchronizer model on, the X check in
+four-state simulation, the netlist checks, the fault grader's check and the
+constant check) in parallel and ends with a line
 `N passed, N failed`. A test passes when it exits with status zero and prints a
 `PASS` line. A missing file, a crash or a time-out is a failure.
 
@@ -108,8 +150,9 @@ solver of the redundancy proofs).
 of any tool that is missing and the Python environment, runs `make lint`,
 `make test`, `make elab`, `make coverage`, `make formal` and `make mutants`, in
 that order, and ends with one line `N passed, N failed` that counts each lint
-build, each test, the elaboration, the coverage check, each proof and each
-mutant. It prints the time of each target and the number of cores, and exits
+build, each test, the elaboration, the coverage check, the formal run as a
+whole and each mutant that is killed or proved equivalent (a waived mutant is
+not counted). It prints the time of each target and the number of cores, and exits
 non-zero if any check failed. The known issues of `dv/known_issues.list` run
 but are reported apart and not counted.
 
