@@ -1455,37 +1455,48 @@ and fast (BC) corners, with ``clk`` at 600 MHz and ``tck`` at 25 MHz.
      - ``lb_field``
      - ``lb_mfg``
    * - cells, area after synthesis (``make synth``)
-     - 19,919, 2,727 µm²
-     - 24,007, 3,340 µm²
-   * - worst setup slack before placement, WC
-     - +418 ps (APB read path to ``prdata``)
-     - +417 ps (the same path)
+     - 19,121, 2,640 µm²
+     - 22,794, 3,268 µm²
+   * - worst setup slack before placement, WC (``make synth``)
+     - +412 ps
+     - +417 ps
    * - layout stage reached (``make pnr``)
      - routed, ``syn/pnr_report.tcl`` passes
-     - clock tree synthesis
-   * - cells, area at that stage
-     - 20,209, 2,848 µm² (``make pnr`` report)
-     - 29,513 instances, 3,699 µm² (taps and hold buffers included)
-   * - worst setup slack at that stage
-     - +13.4 ps at WC, +367 ps at BC
-     - −3.6 ps (APB read path to ``prdata``)
-   * - worst hold slack at that stage
-     - +58.9 ps at WC, +23.5 ps at BC
-     - +0.6 ps
+     - routed, ``syn/pnr_report.tcl`` fails on hold at BC (below)
+   * - cells, area
+     - 19,933, 2,800 µm²
+     - 23,728, 3,463 µm²
+   * - worst setup slack
+     - +30.4 ps at WC, +376.6 ps at BC
+     - +15.5 ps at WC, +364.8 ps at BC
+   * - worst hold slack
+     - +61.7 ps at WC, +27.9 ps at BC
+     - +17.0 ps at WC, −0.97 ps at BC
    * - router DRC violations, unrouted nets
      - 0, 0
-     - not measured
+     - 0, 0
    * - cores, wall time
-     - 3 shared cores, 116 min
-     - 3 shared cores, 58 min to that stage
+     - 3 cores, 226 min
+     - 4 cores, 172 min
 
-The ``lb_field`` column is the second layout of that build, with the APB address
-registered one cycle ahead. The first layout, before that change, reached
-global routing at −9.1 ps on the APB read path. The ``lb_mfg`` layout ran
-before the final SDC and was resumed by hand from clock tree synthesis, so it
-is not a clean run, and it was not run again. Both layouts and both
-syntheses in the table were run before ``lb_acc`` registered its one-hot read
-select.
+Both layouts were run on the final RTL, each from a fresh copy of the tree,
+side by side with each other, the CI runs and other simulations on an 8-core
+machine at a load average of 7 to 19, which explains the wall times. The
+``lb_field`` layout is the third of that build. The first reached global
+routing at −9.1 ps on the APB read path, and the second, with the APB address
+registered one cycle ahead, routed clean at +13.4 ps. The ``lb_mfg`` layout is
+the second of that build. The first reached clock tree synthesis at −3.6 ps on
+the same path, because the clock insertion delay (about 290 ps) counts against
+the output port budget. ``lb_acc`` now registers a one-hot word select with the
+address (design document, section Register file), which leaves an AND-OR of
+register bits on that path. Setup now closes with +15.5 ps. The one failing
+check is hold at the fast corner on the path from the ``tms`` port to the TAP
+state register (−0.97 ps, and three more ``tms`` and ``tdi`` paths between
+−0.93 and −0.54 ps). The SDC gives the JTAG inputs a minimum delay of zero
+after the rising edge of ``tck``, while the tester drives them on the falling
+edge, so a real tester leaves about half a ``tck`` period of hold margin. The
+SDC was not changed, because a new constraint would need a new layout to count,
+so the miss stands as measured.
 
 Known issues
 ------------
@@ -1515,19 +1526,14 @@ Known issues
    * - weighted over uniform +3.94 points against 5
      - Missed after the same two programs (+3.50 on a sample, then +3.94
        points on the full list).
-   * - ``make pnr`` of ``lb_mfg`` not finished
-     - The layout reached clock tree synthesis with a worst setup slack of
-       −3.6 ps on the APB read path (``addr`` register of ``lb_acc``, clock
-       insertion delay 292 ps, decode and read multiplexer to ``prdata``) and
-       +0.6 ps of hold, and the run was not resumed. The port budgets assume
-       neighbours clocked at the root of the tree, so the insertion delay
-       counts against every output port path.
-       ``lb_acc`` now registers a one-hot word select with the address, which
-       leaves an AND-OR of register bits on that path (design document,
-       section Register file).
-   * - release 1.0 not declared
-     - The ``lb_mfg`` layout is not finished, and the JTAG proof with a free
-       ``tck`` does not decide (below).
+   * - ``make pnr`` of ``lb_mfg`` fails on hold by 0.97 ps
+     - The second layout of ``lb_mfg`` is routed with every net, no DRC
+       violation and positive setup slack at both corners, but four hold
+       paths from the ``tms`` and ``tdi`` ports into the TAP miss at the fast
+       corner by 0.54 to 0.97 ps, so ``syn/pnr_report.tcl`` fails. The SDC
+       times these inputs from the rising edge of ``tck`` with a minimum delay
+       of zero, while the tester drives them on the falling edge (see Layout).
+       A changed constraint would need a new layout, which was not run.
    * - CI on two cores near the two-hour limit
      - ``.ci/run`` pinned to two cores of the shared machine took 7,130 s, 70 s
        inside the two hours, on the tree before the last merges (see

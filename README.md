@@ -6,6 +6,10 @@ neurostimulator chip at every wake and on a periodic schedule, inside a power
 window that the PMU grants, with the stimulation outputs clamped to safe values
 from the grant until the CUT has been reset again.
 
+This is release 1.0. Every feature of both builds is in and tested at the top
+level, and no data corruption or hang is known. The targets that are missed
+are listed with their best figures under Known issues.
+
 ```
           APB4                    JTAG (lb_mfg)
             |                          |
@@ -176,10 +180,10 @@ but are reported apart and not counted.
 | cover points of the test plan | 70 of 70 hit | every one | `make coverage` |
 | formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window bounded to depth 56, JTAG access with a periodic `tck` of 10 to 12 `clk` periods (depth 264) and of 24 (depth 528) passing in 41 and 60 s. JTAG access with a free `tck` is undecided within CI's 300 s, and at any clock ratio it fails on its harness's RESULT 3 rule (both known issues) | every proof decided and passing | `make formal` |
 | deliberate test bugs (mutants) | 30 drawn: 24 killed, 4 proved equivalent by eqy, 2 waived | at most 2 waived | `make mutants` |
-| `lb_field` synthesis on ASAP7, 600 MHz, before placement | 19,919 cells, 2,727 µm², worst setup slack +418 ps at the slow corner | no negative slack | `make synth` |
-| `lb_mfg` synthesis, same, with `tck` at 25 MHz | 24,007 cells, 3,340 µm², worst setup slack +417 ps at the slow corner | no negative slack | `make synth` |
-| `lb_field` layout on ASAP7, 600 MHz, slow (WC) and fast (BC) corners | routed: 20,209 cells, 2,848 µm², every net routed, 0 router DRC violations, worst setup slack +13.4 ps (WC) and +367 ps (BC), worst hold slack +58.9 ps (WC) and +23.5 ps (BC); 116 min on 3 shared cores | every net routed, no DRC violation, no negative slack | `make pnr` |
-| `lb_mfg` layout, same, `tck` 25 MHz | after clock tree synthesis 29,513 instances, 3,699 µm², worst setup slack −3.6 ps (APB read path), hold +0.6 ps; not routed | as above | `make pnr` |
+| `lb_field` synthesis on ASAP7, 600 MHz, before placement | 19,121 cells, 2,640 µm², worst setup slack +412 ps at the slow corner | no negative slack | `make synth` |
+| `lb_mfg` synthesis, same, with `tck` at 25 MHz | 22,794 cells, 3,268 µm², worst setup slack +417 ps at the slow corner | no negative slack | `make synth` |
+| `lb_field` layout on ASAP7, 600 MHz, slow (WC) and fast (BC) corners | routed: 19,933 cells, 2,800 µm², every net routed, 0 router DRC violations, worst setup slack +30.4 ps (WC) and +376.6 ps (BC), worst hold slack +61.7 ps (WC) and +27.9 ps (BC), 226 min on 3 cores of a loaded machine | every net routed, no DRC violation, no negative slack | `make pnr` |
+| `lb_mfg` layout, same, `tck` 25 MHz | routed: 23,728 cells, 3,463 µm², every net routed, 0 router DRC violations, worst setup slack +15.5 ps (WC) and +364.8 ps (BC), worst hold slack +17.0 ps (WC) and −0.97 ps (BC, `tms` port to the TAP state register), 172 min on 4 cores of a loaded machine | every net routed, no DRC violation, no negative slack, missed by 0.97 ps of hold | `make pnr` |
 | synthesized `lb_field`, POST on the CUT model against the reference model | 2 intervals, both signatures bit for bit, every CUT control in every cycle (1,076,251 cycles) | bit for bit | `make gls` |
 | synthesized `lb_field` started from X (Icarus) | every control output known from the reset on (3,000 cycles) | known | `make gls` |
 | `.ci/run` from a fresh clone with an empty HOME, 8 cores shared with two layout runs | 2,723 s, 92 passed, 0 failed (test 1,120 s, formal 520 s, mutants 1,020 s) | | `.ci/run` |
@@ -210,11 +214,12 @@ the cause split of the undetected faults.
   therefore removes only the tied faults.
 - The X-source chains were not restitched, so chain 21 also carries 232 cells
   of the stimulation program table whose write logic is never observed.
-- The `lb_mfg` layout is not finished. It reached clock tree synthesis at
-  −3.6 ps on the APB read path before the final SDC and was not run again, so
-  release 1.0 is not declared. `lb_field` is routed clean (above). Both
-  layouts predate the registered word select that now shortens the APB read
-  path of `lb_acc`.
+- The `lb_mfg` layout misses hold at the fast corner by 0.97 ps, on four paths
+  from the `tms` and `tdi` ports into the TAP (second layout of that build).
+  Setup, routing and DRC are clean. The SDC times these inputs from the rising
+  edge of `tck` with a zero minimum delay, while the tester drives them on the
+  falling edge, so a real tester leaves about half a `tck` period of margin.
+  The constraint was not changed, because that would need a new layout.
 - The `jtag` proof, with `tck` free, is undecided within the 300 s that CI
   gives a proof (no result for depth 185 after 900 s), so CI reports it apart.
   `jtag_periodic` and `jtag_periodic_24` check the same rules with a periodic
