@@ -367,6 +367,8 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
        or 5, SE_LEAD and SE_TRAIL 1 or 2, SE_SETTLE 1, every NC and NH, W of
        W_min or W_min + 1, weighted mode. Runs start on a low ``half_phase``
        as ``lb_pwr`` starts them, and ``kill`` and ``final_load`` are free.
+       The induction invariants read the sequencer, its counters and the
+       window offsets from ``u_occ``.
    * - ``jtag``
      - Each Update-DR that is taken (the capture would not read BUSY) gives
        at most one access on the ``lb_acc`` port. A result of done or refused
@@ -422,9 +424,9 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
      - full
      - 5 s
    * - ``occ``
-     - abc bmc3
-     - bounded, depth 56
-     - 56 s
+     - smtbmc with Yices, k-induction
+     - full (k = 8)
+     - 4 s
    * - ``jtag``
      - abc bmc3 after scorr and dretime
      - bounded, depth 220
@@ -447,15 +449,54 @@ proofs on the shared build machine, at a load average of about 11 on 8 cores,
 which took 522 s, 300 s of them spent on ``jtag``. The CPU time was close to
 the wall-clock time in this run (43 s for ``jtag_periodic``). An earlier run
 at a load average of about 35 took 8, 117, 12 and 112 s for the first four.
+The ``occ`` time is from a later run of ``make formal PROOFS=occ`` pinned
+to one core, at a load average of about 4, in which the proof used 4 s of CPU
+time.
 
-The ``occ`` proof is bounded because PDR did not converge on the window
-counters in two runs of about ten minutes each. Depth 56 reaches the end of
-the first capture window of a run started in the first cycle after reset,
-for the longest window of the configuration (20 entry cycles after the
-look-ahead, at most 6 shift cycles, W up to 22 and the strobe pipeline).
-L·D takes odd and even values, so the first window meets both half-rate
-alignments. Later windows of a run and a second run after a kill are not
-reached.
+The ``occ`` proof is a k-induction, because PDR did not converge on the
+window counters in two runs of about ten minutes each. The harness carries
+invariants for it, each an assertion that the proof checks like the rules
+above, never an assumption. They state the following:
+
+* The window offsets of ``lb_occ`` equal their values from the program once
+  their adder stages have settled, one to four cycles after a reset. A run
+  can start in the first cycle after a reset, so the offsets may still be
+  settling in its entry, for at most as many cycles as the entry count has
+  advanced.
+* The sequencer is in one of its four states of weighted mode, with its
+  counters in range (entry count 4 to 23, divider and shift counts below D
+  and L, window count below W). ``phase_q`` follows ``half_phase``, and the
+  scan-enable and span flops agree with the state, the count and the
+  half-rate phase.
+* ``final_q`` is clear in the entry and in the first four cycles of a load,
+  and is seen set in a window only in the one cycle after which the
+  sequencer stops.
+* With D = 2 every period starts on a half-rate edge. A load that started on
+  the other phase would put its last shift edge in its last cycle, so ``se``
+  would fall right after an enabled edge.
+* The window monitor is clear in the entry. From window count 4 on, it
+  shows the window four cycles earlier, because the strobes reach
+  the CUT pins four cycles after the sequencer decodes them. The pulse
+  counts, the cycles since the last core and half pulse and the cycles with
+  ``se`` low then follow from the window count, the program and the phase.
+
+The four strobe stages and the CUT flops need no invariant of their own,
+because an induction of eight steps refills them from a sequencer state that
+the invariants fix. With k = 7 the induction step still finds a pipeline
+content that no run gives.
+The proof therefore holds for every window of every run, after any number of
+kills and resets, in the configuration of the table above.
+
+A cover run on a copy of the harness (smtbmc with Yices, 48 s) shows that the
+checked events are reached from reset. The end of the first window of a run,
+where the pulse counts and SE_TRAIL are checked, comes at step 37, the end
+of the second window at step 49 (also with L = 1 and D = 3), the first window
+of a second run after a kill at step 39 and its second window at step 51.
+
+When a fault breaks a rule only deeper than eight steps, the proof fails in
+its induction step and gives no trace from reset. The same harness with
+``mode bmc`` and a depth of about 60 then gives one, as it did for the four
+planted faults below that failed in the induction step (steps 27 to 36).
 
 The JTAG proofs are bounded because PDR gave no result on them: in 25
 minutes on an earlier form of the harness, in 12 minutes on the model of
@@ -537,8 +578,21 @@ RESULT 3 came without a reset (step 60). With ``tck`` taking the result
 without the acknowledge, an access read done but was not performed (step
 80). The ``pwr_kill`` harness was checked with the lost-grant term removed
 from the kill condition in a copy of ``lb_pwr`` (caught at step 6), and
-``iso`` found the bug described below. The ``iso``, ``seq`` and ``occ``
-harnesses have not been checked for vacuity.
+``iso`` found the bug described below. The ``occ`` proof was checked with
+five faults, each planted in a copy of ``lb_occ``: the scan-enable rise
+decoded on the wrong half-rate phase, a core span one cycle too long,
+the shift edge on the low half-rate phase, the window count not cleared at the
+end of a load, and the drop removed from the core enable. The proof failed on
+every one, on the long core span in its base case (step 2, on an offset
+invariant) and on the others in its induction step. The bounded form of the
+proof (bmc3 on the harness without the invariants) caught the first three and
+the last at steps 35, 36, 27 and 30 on the rules of the table, but passed the
+uncleared window count at depth 56, because it shows only from the second
+window of a run.
+A sixth fault, the drop removed from the half enable, changes nothing in this
+configuration, because the sequencer stops before the half span of a final
+window opens. The ``iso`` and ``seq`` harnesses have not been checked for
+vacuity.
 
 Every property is also written as a concurrent assertion at the end of its
 module, and runs in every testbench that builds the module:
@@ -1560,10 +1614,6 @@ Known issues
    * - chain outputs not observed by the grader
      - Only the scan cells are observed, so faults on the output gating behind
        the last cell of a chain count as undetected.
-   * - ``occ`` proof bounded
-     - PDR did not converge on the window counters, so the capture window is
-       proved to depth 56, the first window of a run in the small
-       configuration (see Formal proofs).
    * - ``jtag`` undecided
      - With ``tck`` free (any pause, at least 10 ``clk`` edges a period) the
        bounded proof had no result for depth 185 after 900 s, beyond the

@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 56
+mode prove
+depth 8
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS --top lb_fv_occ lb_pkg.sv lb_occ.sv lb_fv_occ.sv

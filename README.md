@@ -145,10 +145,10 @@ Everything is built under `build/`. Synthesis, layout, the gate-level tests,
 the fault grading and the toggle measurement run outside CI.
 
 The tools are Verilator 5.052, Icarus Verilog 13, Yosys 0.69 with `read_slang`,
-slang, Verible, SymbiYosys and eqy, and the OpenROAD flow with its ASAP7
-platform. `make venv` makes the Python environment in `build/venv` with galois
-from PyPI, and the fault targets add kyupy, numba and python-sat (the SAT
-solver of the redundancy proofs).
+slang, Verible, SymbiYosys with Yices 2.7 (the solver of the `occ` proof), eqy,
+and the OpenROAD flow with its ASAP7 platform. `make venv` makes the Python
+environment in `build/venv` with galois from PyPI, and the fault targets add
+kyupy, numba and python-sat (the SAT solver of the redundancy proofs).
 
 `.ci/run` is the continuous-integration script. It installs the Debian packages
 of any tool that is missing and the Python environment, runs `make lint`,
@@ -178,7 +178,7 @@ but are reported apart and not counted.
 | `rtl/` line and branch coverage, `lb_field` | 100% of lines (480 of 480), 100% of branches (306 of 306), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
 | `rtl/` line and branch coverage, `lb_mfg` | 100% of lines (602 of 602), 100% of branches (454 of 454), same | 90% each | `make coverage` |
 | cover points of the test plan | 70 of 70 hit | every one | `make coverage` |
-| formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window bounded to depth 56, JTAG access with a periodic `tck` of 10 to 12 `clk` periods (depth 264) and of 24 (depth 528) passing in 41 and 60 s. JTAG access with a free `tck` is undecided within CI's 300 s, and at any clock ratio it fails on its harness's RESULT 3 rule (both known issues) | every proof decided and passing | `make formal` |
+| formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window full (k-induction, k = 8, 4 s), JTAG access with a periodic `tck` of 10 to 12 `clk` periods (depth 264) and of 24 (depth 528) passing in 41 and 60 s. JTAG access with a free `tck` is undecided within CI's 300 s, and at any clock ratio it fails on its harness's RESULT 3 rule (both known issues) | every proof decided and passing | `make formal` |
 | deliberate test bugs (mutants) | 30 drawn: 24 killed, 4 proved equivalent by eqy, 2 waived | at most 2 waived | `make mutants` |
 | `lb_field` synthesis on ASAP7, 600 MHz, before placement | 19,121 cells, 2,640 µm², worst setup slack +412 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mfg` synthesis, same, with `tck` at 25 MHz | 22,794 cells, 3,268 µm², worst setup slack +417 ps at the slow corner | no negative slack | `make synth` |
@@ -229,7 +229,6 @@ the cause split of the undetected faults.
   within 5 `tck` edges of a `clk` reset, where the specification's bound adds
   6 `clk` periods that a slow `clk` stretches (outside the specification's
   ratio of ten).
-- The `occ` proof is bounded to the first capture window of a run.
 - Two mutants are waived (m05 and m19), each equivalent only inside `lb_core`
   and without an eqy proof of the pair.
 - The gate-level POST in Verilator uses behavioural models of the ASAP7 flops
