@@ -449,12 +449,13 @@ proofs on the shared build machine, at a load average of about 11 on 8 cores,
 which took 522 s, 300 s of them spent on ``jtag``. The CPU time was close to
 the wall-clock time in this run (43 s for ``jtag_periodic``). An earlier run
 at a load average of about 35 took 8, 117, 12 and 112 s for the first four.
-The ``occ`` time is from a later run of ``make formal PROOFS=occ`` pinned
-to one core, at a load average of about 4, in which the proof used 4 s of CPU
-time.
+The ``occ`` time is from later runs of ``make formal PROOFS=occ`` pinned to
+one core, at a load average of about 9, which took 3.5 to 4.0 s each and
+about as much CPU time.
 
 The ``occ`` proof is a k-induction, because PDR did not converge on the
-window counters in two runs of about ten minutes each. The harness carries
+window counters in two runs of about ten minutes each, nor in 300 s with the
+invariants below. The harness carries
 invariants for it, each an assertion that the proof checks like the rules
 above, never an assumption. They state the following:
 
