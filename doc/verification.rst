@@ -455,9 +455,9 @@ about as much CPU time.
 
 The ``occ`` proof is a k-induction, because PDR did not converge on the
 window counters in two runs of about ten minutes each, nor in 300 s with the
-invariants below. The harness carries
-invariants for it, each an assertion that the proof checks like the rules
-above, never an assumption. They state the following:
+invariants below. The harness carries these invariants for the induction,
+each an assertion that the proof checks like the rules above, never an
+assumption. They state the following:
 
 * The window offsets of ``lb_occ`` equal their values from the program once
   their adder stages have settled, one to four cycles after a reset. A run
