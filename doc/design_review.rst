@@ -247,7 +247,8 @@ specification.
        design with a two-flop synchronizer. The specification now states the
        seven edges and the ``tck`` period after them.
      - Not covered below the ratio of ten, because ``jtag_any_ratio``, which
-       assumes the bound, fails first on its RESULT 3 rule. In ``jtag`` and
+       assumes the bound, fails first on the RESULT 3 bound of the ``clk``
+       reset report, which assumes the specification's ratio. In ``jtag`` and
        ``jtag_periodic`` the IR scan leaves at least 110 ``clk`` edges.
    * - J4
      - With ``clk`` about as fast as ``tck``, a ``clk`` reset makes the bridge
@@ -258,7 +259,7 @@ specification.
      - low
      - Follows from J1: ``clk`` no longer answers a request after a reset, so
        every acknowledge belongs to an access that ``clk`` performed.
-     - Not covered: ``jtag_any_ratio`` fails first on its RESULT 3 rule.
+     - Not covered: ``jtag_any_ratio`` fails first on the RESULT 3 bound.
    * - T1
      - The text on the CUT release after a reset gave no exact cycle for an
        EXIT write during the release, nor for a phase that starts again after

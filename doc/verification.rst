@@ -372,8 +372,9 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
        at most one access on the ``lb_acc`` port. A result of done or refused
        means the access was performed exactly once. RESULT 3 comes only after
        a ``clk`` reset during the access, or when the Update-DR came during
-       one or within 5 ``tck`` edges of its end, and an access whose request
-       a reset saw high reads RESULT 3 and is never performed.
+       one or within the specification's bound after it (below), and an
+       access whose request a reset saw high reads RESULT 3 and is never
+       performed.
      - ``lb_fv_jtag``: ``lb_jtag_bridge`` with its ``lb_tap``, with ``tck``
        and ``clk`` as two clocks (``multiclock on``), free ``tms``, ``tdi``,
        data, ``trst_n`` and ``rst_n``. The wrapper ``lb_fv_jtag_paced``
@@ -510,15 +511,36 @@ pauses or changes its period, and the ratios from 13 to 23 and above 24, are
 covered only by ``jtag``, which does not decide.
 
 The specification bounds the time in which an Update-DR can still read
-RESULT 3 after a ``clk`` reset: it is served if it comes 5 ``tck`` plus 6
-``clk`` periods after ``rst_n`` rises, or 9 ``tck`` plus 6 ``clk`` periods
-after it falls, whichever is later. The harness is stricter. It allows
-RESULT 3 only for an Update-DR taken within 5 ``tck`` edges of the end of the
-reset, counted by ``tck`` edges that saw ``rst_n`` high with no reset since
-the edge before, so a pass also proves the specification's rule at the ratios
-that the proof covers. The harness counts an access that ``lb_acc`` completes
-on the edge that starts a ``clk`` reset as served, because the specification
-lets such an access read RESULT 3.
+RESULT 3 after a ``clk`` reset. ``tck`` sees the report withdrawn at most 8
+``tck`` plus 6 ``clk`` periods after ``rst_n`` falls, or 4 ``tck`` plus 6
+``clk`` periods after it rises, whichever is later, and an Update-DR one
+``tck`` period after that is served. The harness checks exactly this bound,
+counted in edges as the specification counts its synchronizer passes. An
+Update-DR may read RESULT 3 while ``rst_n`` is low, up to the eighth ``tck``
+edge after the sixth ``clk`` edge after ``rst_n`` falls, and up to the fourth
+``tck`` edge after the sixth ``clk`` edge after it rises. A ``tck`` edge in
+the same solver step as that sixth ``clk`` edge is not counted, because it
+does not come after it. Only the global solver step shows this order, so the
+edges are counted in ``lb_fv_reset_window``, a small plain Verilog module on
+``$global_clock`` (``read_slang`` has no global clock). At a periodic ratio
+the edge count gives the same window as the periods.
+
+An earlier form of the harness allowed RESULT 3 up to 5 ``tck`` edges after
+the first ``tck`` edge that followed the end of the reset. That rule was
+taken from the bridge rather than from the specification. After a short
+reset, or with a ``clk`` slower than ``tck``, it was stricter than the bound,
+and after a long reset at the ratio of ten it allowed RESULT 3 one or two
+``tck`` edges longer. ``jtag_periodic`` and ``jtag_periodic_24`` pass with the
+specification's bound as well. We checked that the bound is tight with
+delays planted in a copy of the bridge and run with ``jtag_periodic``. The
+echo of the report held one ``tck`` edge longer still passes, which is the
+slack that the specification leaves for a synchronizer that misses setup.
+Held two edges longer, it fails at step 200, on an Update-DR at the fifth
+``tck`` edge after the sixth ``clk`` edge after the reset ends.
+
+The harness counts an access that ``lb_acc`` completes on the edge that
+starts a ``clk`` reset as served, because the specification lets such an
+access read RESULT 3.
 
 After a TAP reset a new access needs an IR scan and a DR scan, at least 11
 ``tck`` edges, so at the specification's ratio ``clk`` has at least 110 edges
@@ -533,7 +555,8 @@ every one in under 5 s of CPU time. With the ``clk`` side leaving ACK without
 waiting for the request to fall, one Update-DR gave two accesses (step 73).
 With the ``clk`` side leaving its reset report at once, the same happened
 after a ``clk`` reset (step 77). With every Update-DR abandoned,
-RESULT 3 came without a reset (step 60). With ``tck`` taking the result
+RESULT 3 came without a reset (step 60, again with the specification's
+RESULT 3 bound). With ``tck`` taking the result
 without the acknowledge, an access read done but was not performed (step
 80). The ``pwr_kill`` harness was checked with the lost-grant term removed
 from the kill condition in a copy of ``lb_pwr`` (caught at step 6), and
@@ -1575,16 +1598,22 @@ Known issues
        ``clk`` periods. A ``tck`` that pauses or changes its period, and the
        ratios from 13 to 23 and above 24, are left to ``jtag``.
    * - ``jtag_any_ratio`` fails
-     - The harness allows RESULT 3 for an Update-DR within 5 ``tck`` edges of
-       the end of a ``clk`` reset. The specification's bound adds 6 ``clk``
-       periods, which a ``clk`` slower than ``tck`` stretches over many
-       ``tck`` edges, so the proof fails on the harness's rule (BMC step 29,
-       ``clk`` held for several ``tck`` periods while its report is up). It
-       therefore checks nothing about the bridge at other ratios yet, the
-       bound after a TAP reset included. In a copy of the harness that allows
-       RESULT 3 until 20 ``tck`` and 13 ``clk`` edges after the reset, which
-       the specification's bound implies at any ratio, bmc3 found no
-       counterexample to step 50 and was stopped after 10 minutes at step 51.
+     - The proof fails on the specification's RESULT 3 bound at BMC step 40.
+       Both clocks are free, so their ratio can change within one reset
+       report. In the counterexample ``clk`` gives four edges after ``rst_n``
+       rises before ``tck`` echoes the report (a TAP reset holds the echo low
+       until then), and then runs slower than ``tck``. The six ``clk``
+       periods of the bound are spent before ``tck`` has echoed the report,
+       the report is withdrawn at the fourth
+       ``tck`` edge after the sixth ``clk`` edge and its echo at the fifth,
+       and an Update-DR at that fifth edge reads RESULT 3 where the bound says
+       it is served. A copy of the harness with ``trst_n`` held high after the
+       start fails the same way at step 40. The specification requires
+       ``clk`` to run at least ten times faster than ``tck``, and a handshake
+       that waits for ``clk`` edges cannot meet a bound in edges when ``clk``
+       may stall after the edges it counts, so this is not a fault against
+       the specification. The proof therefore checks nothing about the bridge
+       at other ratios, the bound after a TAP reset included.
    * - restitching of the X-source chains not done
      - Chain 21 carries the 232 program-table cells next to the waveform output
        cells, so the table's write logic is not observed.

@@ -7,6 +7,7 @@ multiclock on
 abc bmc3
 
 [script]
+read_verilog -formal lb_fv_reset_window.v
 read_slang -D SYNTHESIS --top lb_fv_jtag lb_pkg.sv lb_sync.sv lb_tap.sv lb_jtag_bridge.sv lb_fv_jtag.sv
 prep -top lb_fv_jtag
 
@@ -16,3 +17,4 @@ prep -top lb_fv_jtag
 ../../rtl/lb_tap.sv
 ../../rtl/lb_jtag_bridge.sv
 lb_fv_jtag.sv
+lb_fv_reset_window.v

@@ -7,6 +7,7 @@ multiclock on
 abc scorr; dc2; dretime; dc2; bmc3
 
 [script]
+read_verilog -formal lb_fv_reset_window.v
 read_slang -D SYNTHESIS -G TAP_RESET_CLK_EDGES=0 -G START_IN_SCAN=1 --top lb_fv_jtag lb_pkg.sv lb_sync.sv lb_tap.sv lb_jtag_bridge.sv lb_fv_jtag.sv
 read_verilog -formal lb_fv_jtag_paced.v
 chparam -set PERIODIC 1 -set CLK_PER_TCK 24 -set CLK_PER_TCK_MAX 24 lb_fv_jtag_paced
@@ -18,4 +19,5 @@ prep -top lb_fv_jtag_paced
 ../../rtl/lb_tap.sv
 ../../rtl/lb_jtag_bridge.sv
 lb_fv_jtag.sv
+lb_fv_reset_window.v
 lb_fv_jtag_paced.v

@@ -3,7 +3,6 @@ module lb_fv_jtag
   import lb_pkg::*;
 #(
     parameter int unsigned TAP_RESET_CLK_EDGES = 7,
-    parameter int unsigned REPORT_TCK_EDGES = 5,
     parameter bit          START_IN_SCAN = 1'b0
 ) (
     input logic                  tck,
@@ -22,7 +21,6 @@ module lb_fv_jtag
   localparam int unsigned EPOCH_W = 2;
   localparam int unsigned EDGE_W = 5;
   localparam int unsigned ACCESS_WAIT_W = 2;
-  localparam int unsigned REPORT_W = 3;
   localparam int unsigned ACCESS_LATENCY = 2;
   localparam logic [1:0] RESULT_DONE = 2'd0;
   localparam logic [1:0] RESULT_BUSY = 2'd1;
@@ -90,16 +88,13 @@ module lb_fv_jtag
   logic [       EDGE_W-1:0] clk_edges = '0;
   logic [      EPOCH_W-1:0] caught_epoch = '0;
   logic [ACCESS_WAIT_W-1:0] valid_cycles = '0;
-  logic                     mark_seen = 1'b0;
-  logic                     reset_since_mark = 1'b0;
 
   // tck side state, declared ahead of the clk side that reads it
   logic               outstanding = 1'b0;
   logic [ PERF_W-1:0] base = '0;
   logic [EPOCH_W-1:0] epoch_at_take = '0;
   logic               reset_near_take = 1'b0;
-  logic               tck_mark = 1'b0;
-  logic [REPORT_W-1:0] tck_since_reset = START_IN_SCAN ? '1 : '0;
+  logic               tck_toggle = 1'b0;
   logic [EPOCH_W-1:0] caught_at_take = '0;
   logic [ EDGE_W-1:0] edges_at_tap_reset = '0;
   logic               tap_hold = 1'b0;
@@ -121,13 +116,6 @@ module lb_fv_jtag
       valid_cycles <= valid_cycles + 1'b1;
     end
     clk_edges <= clk_edges + 1'b1;
-    // A clk reset since the last tck edge, as seen by the next tck edge
-    mark_seen <= tck_mark;
-    if (!rst_n) begin
-      reset_since_mark <= 1'b1;
-    end else if (mark_seen != tck_mark) begin
-      reset_since_mark <= 1'b0;
-    end
     // An access that lb_acc completes on the edge that starts a reset counts as
     // served, because the specification lets it read as abandoned
     if ((!rst_n || !rst_in) && u_bridge.request_q && outstanding && (performed == base)
@@ -136,16 +124,20 @@ module lb_fv_jtag
     end
   end
 
+  // An Update-DR may read RESULT 3 while rst_n is low and until tck has had
+  // time to see the reset report withdrawn, with the bound of the specification
+  logic report_open;
+
+  lb_fv_reset_window u_reset_window (
+      .clk_toggle (clk_edges[0]),
+      .tck_toggle (tck_toggle),
+      .rst_n      (rst_n),
+      .report_open(report_open)
+  );
+
   // tck side: the access in flight
   always_ff @(posedge tck) begin
-    // tck edges since a clk reset ended, for the window after it in which an
-    // Update-DR may still read RESULT 3
-    tck_mark <= !tck_mark;
-    if (!rst_n || reset_since_mark) begin
-      tck_since_reset <= '0;
-    end else if (tck_since_reset != '1) begin
-      tck_since_reset <= tck_since_reset + 1'b1;
-    end
+    tck_toggle <= !tck_toggle;
     if (!trst_n || tap_reset) begin
       edges_at_tap_reset <= clk_edges;
       tap_hold           <= 1'b1;
@@ -155,8 +147,7 @@ module lb_fv_jtag
       outstanding     <= 1'b1;
       base            <= performed;
       epoch_at_take   <= reset_epoch;
-      reset_near_take <= !rst_n || reset_since_mark
-          || (tck_since_reset < REPORT_W'(REPORT_TCK_EDGES));
+      reset_near_take <= report_open;
       caught_at_take  <= caught_epoch;
     end else if (result != RESULT_BUSY) begin
       outstanding <= 1'b0;
