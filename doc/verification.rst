@@ -413,41 +413,42 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
    * - ``pwr_kill``
      - abc pdr
      - full
-     - 2 s
+     - 1 s
    * - ``iso``
      - abc pdr
      - full
-     - 53 s
+     - 29 s
    * - ``seq``
      - abc pdr
      - full
-     - 5 s
+     - 4 s
    * - ``occ``
      - abc bmc3
      - bounded, depth 56
-     - 56 s
+     - 31 s
    * - ``jtag``
      - abc bmc3 after scorr and dretime
      - bounded, depth 220
-     - undecided at the 300 s limit, at step 151 (a known issue)
+     - undecided at the 300 s limit, at step 152 (a known issue)
    * - ``jtag_periodic``
      - abc bmc3 after scorr and dretime
      - bounded, depth 264
-     - 45 s
+     - 26 s
    * - ``jtag_periodic_24``
      - abc bmc3 after scorr and dretime
      - bounded, depth 528
-     - 58 s
+     - 31 s
    * - ``jtag_any_ratio``
      - abc bmc3
      - bounded, depth 72
-     - 3 s, fails at step 29
+     - 12 s, fails at step 40
 
 The run times are wall-clock times of one ``make formal`` run of the eight
-proofs on the shared build machine, at a load average of about 11 on 8 cores,
-which took 522 s, 300 s of them spent on ``jtag``. The CPU time was close to
-the wall-clock time in this run (43 s for ``jtag_periodic``). An earlier run
-at a load average of about 35 took 8, 117, 12 and 112 s for the first four.
+proofs on the shared build machine, at a load average of 3 to 7 on 8 cores,
+which took 434 s, 300 s of them spent on ``jtag``. The CPU time was close to
+the wall-clock time in this run (433 s in all). A run before the RESULT 3
+bound was corrected, at a load average of about 11, took 522 s, and one at a
+load average of about 35 took 8, 117, 12 and 112 s for the first four.
 
 The ``occ`` proof is bounded because PDR did not converge on the window
 counters in two runs of about ten minutes each. Depth 56 reaches the end of
@@ -494,7 +495,7 @@ With ``tck`` free the solver must place each ``tck`` edge anywhere after its
 tenth ``clk`` edge, which costs far more than the skipped TAP reset saved.
 ``jtag`` had no result for depth 185 after 900 s (``make formal
 PROOFS=jtag FORMAL_TIMEOUT=900``, load average about 16 on 8 cores), and
-within the 300 s limit it reached step 151 of 220, so in CI it stops
+within the 300 s limit it reached step 152 of 220, so in CI it stops
 undecided and is listed as a known issue. On the bridge before its
 reset report the same start passed to depth 185 in 100 s of CPU time in one
 run, and after a small change of the harness another run was still
@@ -509,6 +510,71 @@ yices and bmc3 with CaDiCaL were slower than plain bmc3, and letting each
 and one of 20 to 24 step 459 in 146 s, so both were stopped. A ``tck`` that
 pauses or changes its period, and the ratios from 13 to 23 and above 24, are
 covered only by ``jtag``, which does not decide.
+
+On the current harness we tried the other
+engines that sby offers here, one at a time on one core of the shared
+machine at a load average of 5 to 9. Each run was stopped at the time given,
+and the table gives the last step that it had started. The ABC commands
+without sby ran on the AIGER model that sby writes, after the same
+``scorr; dc2; dretime; dc2``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - engine
+     - step reached
+     - run time
+   * - abc ``bmc3`` after ``scorr``, ``dc2`` and ``dretime`` (the proof's engine)
+     - 153
+     - 300 s
+   * - the same with ``bmc3 -g`` (Glucose)
+     - 151
+     - 160 s
+   * - the same with ``bmc3 -s`` (Satoko)
+     - 149
+     - 160 s
+   * - the same with ``&bmcs -g -e`` (ABC only)
+     - 146
+     - 150 s
+   * - btor ``btormc``
+     - 106
+     - 300 s
+   * - smtbmc yices, ``--nopresat``
+     - 105
+     - 160 s
+   * - smtbmc boolector, ``--nopresat``
+     - 100
+     - 160 s
+   * - smtbmc bitwuzla
+     - 153
+     - 160 s
+   * - smtbmc bitwuzla, ``--nopresat``
+     - 166
+     - 160 s
+   * - smtbmc bitwuzla, ``--nopresat --unroll``
+     - 171
+     - 160 s
+   * - smtbmc bitwuzla, ``--nopresat --stbv``
+     - 174, 191
+     - 160 s, 300 s
+   * - abc ``pdr`` (ABC only, unbounded)
+     - frame 108, undecided
+     - 150 s
+   * - abc ``int``, interpolation (ABC only, unbounded)
+     - undecided
+     - 150 s
+   * - abc ``reach``, BDD reachability (ABC only)
+     - 5 images
+     - 150 s
+
+Bitwuzla gets furthest, but its time per step keeps growing (about 10 s a
+step near step 190), so no engine decides depth 220 within 300 s and the
+proof keeps bmc3. We also drove ``tck`` as a one-step pulse built from the
+pacing count, in place of a free ``tck`` under an assumption. Only rising
+edges of ``tck`` reach the checked logic (the falling-edge TDO flops are
+unobserved), so this encoding has the same behaviours, but it made no
+difference (step 149 in 150 s with bmc3, 166 in 160 s with bitwuzla).
 
 The specification bounds the time in which an Update-DR can still read
 RESULT 3 after a ``clk`` reset. ``tck`` sees the report withdrawn at most 8

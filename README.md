@@ -178,7 +178,7 @@ but are reported apart and not counted.
 | `rtl/` line and branch coverage, `lb_field` | 100% of lines (480 of 480), 100% of branches (306 of 306), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
 | `rtl/` line and branch coverage, `lb_mfg` | 100% of lines (602 of 602), 100% of branches (454 of 454), same | 90% each | `make coverage` |
 | cover points of the test plan | 70 of 70 hit | every one | `make coverage` |
-| formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window bounded to depth 56, JTAG access with a periodic `tck` of 10 to 12 `clk` periods (depth 264) and of 24 (depth 528) passing in 41 and 60 s. JTAG access with a free `tck` is undecided within CI's 300 s, and with both clocks free it fails on the specification's RESULT 3 bound when the clock ratio changes within a reset report (both known issues) | every proof decided and passing | `make formal` |
+| formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window bounded to depth 56, JTAG access with a periodic `tck` of 10 to 12 `clk` periods (depth 264) and of 24 (depth 528) passing in 26 and 31 s. JTAG access with a free `tck` is undecided within CI's 300 s, and with both clocks free it fails on the specification's RESULT 3 bound when the clock ratio changes within a reset report (both known issues) | every proof decided and passing | `make formal` |
 | deliberate test bugs (mutants) | 30 drawn: 24 killed, 4 proved equivalent by eqy, 2 waived | at most 2 waived | `make mutants` |
 | `lb_field` synthesis on ASAP7, 600 MHz, before placement | 19,121 cells, 2,640 µm², worst setup slack +412 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mfg` synthesis, same, with `tck` at 25 MHz | 22,794 cells, 3,268 µm², worst setup slack +417 ps at the slow corner | no negative slack | `make synth` |
