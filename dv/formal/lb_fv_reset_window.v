@@ -18,14 +18,14 @@ module lb_fv_reset_window #(
   // is plain Verilog on $global_clock. The clk and tck edges are seen as the
   // toggles of one flop of each domain. A tck edge in the same step as that
   // clk edge is not after it.
-  reg       first = 1'b1;
-  reg       clk_seen = 1'b0;
-  reg       tck_seen = 1'b0;
-  reg       rst_held = 1'b0;
-  reg [3:0] fall_clk_held = 4'd0;
-  reg [3:0] fall_tck_held = 4'd0;
-  reg [3:0] rise_clk_held = 4'd0;
-  reg [3:0] rise_tck_held = 4'd0;
+  reg        first = 1'b1;
+  reg        clk_seen = 1'b0;
+  reg        tck_seen = 1'b0;
+  reg        rst_held = 1'b0;
+  reg  [3:0] fall_clk_held = 4'd0;
+  reg  [3:0] fall_tck_held = 4'd0;
+  reg  [3:0] rise_clk_held = 4'd0;
+  reg  [3:0] rise_tck_held = 4'd0;
 
   // A domain that starts in reset starts the window, one that starts out of
   // reset starts with it closed
@@ -35,14 +35,14 @@ module lb_fv_reset_window #(
   wire [3:0] rise_clk = first ? (rst_n ? RISE_CLK_EDGES : 4'd0) : rise_clk_held;
   wire [3:0] rise_tck = first ? (rst_n ? RISE_TCK_EDGES : 4'd0) : rise_tck_held;
 
-  wire clk_edge = clk_toggle != clk_seen;
-  wire tck_edge = tck_toggle != tck_seen;
+  wire       clk_edge = clk_toggle != clk_seen;
+  wire       tck_edge = tck_toggle != tck_seen;
 
   // Counts as of this step, this step's edges included
-  reg [3:0] fall_clk_now;
-  reg [3:0] fall_tck_now;
-  reg [3:0] rise_clk_now;
-  reg [3:0] rise_tck_now;
+  reg  [3:0] fall_clk_now;
+  reg  [3:0] fall_tck_now;
+  reg  [3:0] rise_clk_now;
+  reg  [3:0] rise_tck_now;
 
   always @* begin
     if (rst_seen && !rst_n) begin
