@@ -374,8 +374,9 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
        at most one access on the ``lb_acc`` port. A result of done or refused
        means the access was performed exactly once. RESULT 3 comes only after
        a ``clk`` reset during the access, or when the Update-DR came during
-       one or within 5 ``tck`` edges of its end, and an access whose request
-       a reset saw high reads RESULT 3 and is never performed.
+       one or within the specification's bound after it (below), and an
+       access whose request a reset saw high reads RESULT 3 and is never
+       performed.
      - ``lb_fv_jtag``: ``lb_jtag_bridge`` with its ``lb_tap``, with ``tck``
        and ``clk`` as two clocks (``multiclock on``), free ``tms``, ``tdi``,
        data, ``trst_n`` and ``rst_n``. The wrapper ``lb_fv_jtag_paced``
@@ -414,15 +415,15 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
    * - ``pwr_kill``
      - abc pdr
      - full
-     - 2 s
+     - 1 s
    * - ``iso``
      - abc pdr
      - full
-     - 53 s
+     - 29 s
    * - ``seq``
      - abc pdr
      - full
-     - 5 s
+     - 4 s
    * - ``occ``
      - smtbmc with Yices, k-induction
      - full (k = 8)
@@ -430,25 +431,26 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
    * - ``jtag``
      - abc bmc3 after scorr and dretime
      - bounded, depth 220
-     - undecided at the 300 s limit, at step 151 (a known issue)
+     - undecided at the 300 s limit, at step 152 (a known issue)
    * - ``jtag_periodic``
      - abc bmc3 after scorr and dretime
      - bounded, depth 264
-     - 45 s
+     - 26 s
    * - ``jtag_periodic_24``
      - abc bmc3 after scorr and dretime
      - bounded, depth 528
-     - 58 s
+     - 31 s
    * - ``jtag_any_ratio``
      - abc bmc3
      - bounded, depth 72
-     - 3 s, fails at step 29
+     - 12 s, fails at step 40
 
 The run times are wall-clock times of one ``make formal`` run of the eight
-proofs on the shared build machine, at a load average of about 11 on 8 cores,
-which took 522 s, 300 s of them spent on ``jtag``. The CPU time was close to
-the wall-clock time in this run (43 s for ``jtag_periodic``). An earlier run
-at a load average of about 35 took 8, 117, 12 and 112 s for the first four.
+proofs on the shared build machine, at a load average of 3 to 7 on 8 cores,
+which took 434 s, 300 s of them spent on ``jtag``. The CPU time was close to
+the wall-clock time in this run (433 s in all). A run before the RESULT 3
+bound was corrected, at a load average of about 11, took 522 s, and one at a
+load average of about 35 took 8, 117, 12 and 112 s for the first four.
 The ``occ`` time is from later runs of ``make formal PROOFS=occ`` pinned to
 one core, at a load average of about 9, which took 3.5 to 4.0 s each and
 about as much CPU time.
@@ -535,7 +537,7 @@ With ``tck`` free the solver must place each ``tck`` edge anywhere after its
 tenth ``clk`` edge, which costs far more than the skipped TAP reset saved.
 ``jtag`` had no result for depth 185 after 900 s (``make formal
 PROOFS=jtag FORMAL_TIMEOUT=900``, load average about 16 on 8 cores), and
-within the 300 s limit it reached step 151 of 220, so in CI it stops
+within the 300 s limit it reached step 152 of 220, so in CI it stops
 undecided and is listed as a known issue. On the bridge before its
 reset report the same start passed to depth 185 in 100 s of CPU time in one
 run, and after a small change of the harness another run was still
@@ -551,16 +553,102 @@ and one of 20 to 24 step 459 in 146 s, so both were stopped. A ``tck`` that
 pauses or changes its period, and the ratios from 13 to 23 and above 24, are
 covered only by ``jtag``, which does not decide.
 
+On the current harness we tried the other
+engines that sby offers here, one at a time on one core of the shared
+machine at a load average of 5 to 9. Each run was stopped at the time given,
+and the table gives the last step that it had started. The ABC commands
+without sby ran on the AIGER model that sby writes, after the same
+``scorr; dc2; dretime; dc2``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - engine
+     - step reached
+     - run time
+   * - abc ``bmc3`` after ``scorr``, ``dc2`` and ``dretime`` (the proof's engine)
+     - 153
+     - 300 s
+   * - the same with ``bmc3 -g`` (Glucose)
+     - 151
+     - 160 s
+   * - the same with ``bmc3 -s`` (Satoko)
+     - 149
+     - 160 s
+   * - the same with ``&bmcs -g -e`` (ABC only)
+     - 146
+     - 150 s
+   * - btor ``btormc``
+     - 106
+     - 300 s
+   * - smtbmc yices, ``--nopresat``
+     - 105
+     - 160 s
+   * - smtbmc boolector, ``--nopresat``
+     - 100
+     - 160 s
+   * - smtbmc bitwuzla
+     - 153
+     - 160 s
+   * - smtbmc bitwuzla, ``--nopresat``
+     - 166
+     - 160 s
+   * - smtbmc bitwuzla, ``--nopresat --unroll``
+     - 171
+     - 160 s
+   * - smtbmc bitwuzla, ``--nopresat --stbv``
+     - 174, 191
+     - 160 s, 300 s
+   * - abc ``pdr`` (ABC only, unbounded)
+     - frame 108, undecided
+     - 150 s
+   * - abc ``int``, interpolation (ABC only, unbounded)
+     - undecided
+     - 150 s
+   * - abc ``reach``, BDD reachability (ABC only)
+     - 5 images
+     - 150 s
+
+Bitwuzla gets furthest, but its time per step keeps growing (about 10 s a
+step near step 190), so no engine decides depth 220 within 300 s and the
+proof keeps bmc3. We also drove ``tck`` as a one-step pulse built from the
+pacing count, in place of a free ``tck`` under an assumption. Only rising
+edges of ``tck`` reach the checked logic (the falling-edge TDO flops are
+unobserved), so this encoding has the same behaviours, but it made no
+difference (step 149 in 150 s with bmc3, 166 in 160 s with bitwuzla).
+
 The specification bounds the time in which an Update-DR can still read
-RESULT 3 after a ``clk`` reset: it is served if it comes 5 ``tck`` plus 6
-``clk`` periods after ``rst_n`` rises, or 9 ``tck`` plus 6 ``clk`` periods
-after it falls, whichever is later. The harness is stricter. It allows
-RESULT 3 only for an Update-DR taken within 5 ``tck`` edges of the end of the
-reset, counted by ``tck`` edges that saw ``rst_n`` high with no reset since
-the edge before, so a pass also proves the specification's rule at the ratios
-that the proof covers. The harness counts an access that ``lb_acc`` completes
-on the edge that starts a ``clk`` reset as served, because the specification
-lets such an access read RESULT 3.
+RESULT 3 after a ``clk`` reset. ``tck`` sees the report withdrawn at most 8
+``tck`` plus 6 ``clk`` periods after ``rst_n`` falls, or 4 ``tck`` plus 6
+``clk`` periods after it rises, whichever is later, and an Update-DR one
+``tck`` period after that is served. The harness checks exactly this bound,
+counted in edges as the specification counts its synchronizer passes. An
+Update-DR may read RESULT 3 while ``rst_n`` is low, up to the eighth ``tck``
+edge after the sixth ``clk`` edge after ``rst_n`` falls, and up to the fourth
+``tck`` edge after the sixth ``clk`` edge after it rises. A ``tck`` edge in
+the same solver step as that sixth ``clk`` edge is not counted, because it
+does not come after it. Only the global solver step shows this order, so the
+edges are counted in ``lb_fv_reset_window``, a small plain Verilog module on
+``$global_clock`` (``read_slang`` has no global clock). At a periodic ratio
+the edge count gives the same window as the periods.
+
+An earlier form of the harness allowed RESULT 3 up to 5 ``tck`` edges after
+the first ``tck`` edge that followed the end of the reset. That rule was
+taken from the bridge rather than from the specification. After a short
+reset, or with a ``clk`` slower than ``tck``, it was stricter than the bound,
+and after a long reset at the ratio of ten it allowed RESULT 3 one or two
+``tck`` edges longer. ``jtag_periodic`` and ``jtag_periodic_24`` pass with the
+specification's bound as well. We checked that the bound is tight with
+delays planted in a copy of the bridge and run with ``jtag_periodic``. The
+echo of the report held one ``tck`` edge longer still passes, which is the
+slack that the specification leaves for a synchronizer that misses setup.
+Held two edges longer, it fails at step 200, on an Update-DR at the fifth
+``tck`` edge after the sixth ``clk`` edge after the reset ends.
+
+The harness counts an access that ``lb_acc`` completes on the edge that
+starts a ``clk`` reset as served, because the specification lets such an
+access read RESULT 3.
 
 After a TAP reset a new access needs an IR scan and a DR scan, at least 11
 ``tck`` edges, so at the specification's ratio ``clk`` has at least 110 edges
@@ -575,7 +663,8 @@ every one in under 5 s of CPU time. With the ``clk`` side leaving ACK without
 waiting for the request to fall, one Update-DR gave two accesses (step 73).
 With the ``clk`` side leaving its reset report at once, the same happened
 after a ``clk`` reset (step 77). With every Update-DR abandoned,
-RESULT 3 came without a reset (step 60). With ``tck`` taking the result
+RESULT 3 came without a reset (step 60, again with the specification's
+RESULT 3 bound). With ``tck`` taking the result
 without the acknowledge, an access read done but was not performed (step
 80). The ``pwr_kill`` harness was checked with the lost-grant term removed
 from the kill condition in a copy of ``lb_pwr`` (caught at step 6), and
@@ -1626,16 +1715,22 @@ Known issues
        ``clk`` periods. A ``tck`` that pauses or changes its period, and the
        ratios from 13 to 23 and above 24, are left to ``jtag``.
    * - ``jtag_any_ratio`` fails
-     - The harness allows RESULT 3 for an Update-DR within 5 ``tck`` edges of
-       the end of a ``clk`` reset. The specification's bound adds 6 ``clk``
-       periods, which a ``clk`` slower than ``tck`` stretches over many
-       ``tck`` edges, so the proof fails on the harness's rule (BMC step 29,
-       ``clk`` held for several ``tck`` periods while its report is up). It
-       therefore checks nothing about the bridge at other ratios yet, the
-       bound after a TAP reset included. In a copy of the harness that allows
-       RESULT 3 until 20 ``tck`` and 13 ``clk`` edges after the reset, which
-       the specification's bound implies at any ratio, bmc3 found no
-       counterexample to step 50 and was stopped after 10 minutes at step 51.
+     - The proof fails on the specification's RESULT 3 bound at BMC step 40.
+       Both clocks are free, so their ratio can change within one reset
+       report. In the counterexample ``clk`` gives four edges after ``rst_n``
+       rises before ``tck`` echoes the report (a TAP reset holds the echo low
+       until then), and then runs slower than ``tck``. The six ``clk``
+       periods of the bound are spent before ``tck`` has echoed the report,
+       the report is withdrawn at the fourth
+       ``tck`` edge after the sixth ``clk`` edge and its echo at the fifth,
+       and an Update-DR at that fifth edge reads RESULT 3 where the bound says
+       it is served. A copy of the harness with ``trst_n`` held high after the
+       start fails the same way at step 40. The specification requires
+       ``clk`` to run at least ten times faster than ``tck``, and a handshake
+       that waits for ``clk`` edges cannot meet a bound in edges when ``clk``
+       may stall after the edges it counts, so this is not a fault against
+       the specification. The proof therefore checks nothing about the bridge
+       at other ratios, the bound after a TAP reset included.
    * - restitching of the X-source chains not done
      - Chain 21 carries the 232 program-table cells next to the waveform output
        cells, so the table's write logic is not observed.
