@@ -303,8 +303,8 @@ machine.
    * - ``cut_req.clk_en_core``, ``cut_req.clk_en_half``
      - maximum output delay 40% of the period, for the CUT clock-gate insertion delay
    * - ``tms``, ``tdi``, ``trst_n``
-     - maximum input delay 50% of the ``tck`` period (the tester drives on the
-       falling edge), minimum 0
+     - input delay from the falling edge of ``tck``, on which the tester
+       drives them: maximum 10% of the ``tck`` period, minimum 0
    * - ``tdo``, ``tdo_en``
      - maximum output delay 30% of the ``tck`` period, minimum 0
 

@@ -1606,41 +1606,42 @@ and fast (BC) corners, with ``clk`` at 600 MHz and ``tck`` at 25 MHz.
      - +417 ps
    * - layout stage reached (``make pnr``)
      - routed, ``syn/pnr_report.tcl`` passes
-     - routed, ``syn/pnr_report.tcl`` fails on hold at BC (below)
+     - routed, ``syn/pnr_report.tcl`` passes
    * - cells, area
      - 19,933, 2,800 µm²
-     - 23,728, 3,463 µm²
+     - 23,725, 3,463 µm²
    * - worst setup slack
      - +30.4 ps at WC, +376.6 ps at BC
-     - +15.5 ps at WC, +364.8 ps at BC
+     - +15.0 ps at WC, +364.7 ps at BC
    * - worst hold slack
      - +61.7 ps at WC, +27.9 ps at BC
-     - +17.0 ps at WC, −0.97 ps at BC
+     - +59.6 ps at WC, +23.2 ps at BC
    * - router DRC violations, unrouted nets
      - 0, 0
      - 0, 0
    * - cores, wall time
      - 3 cores, 226 min
-     - 4 cores, 172 min
+     - 4 cores, 71 min
 
-Both layouts were run on the final RTL, each from a fresh copy of the tree,
-side by side with each other, the CI runs and other simulations on an 8-core
-machine at a load average of 7 to 19, which explains the wall times. The
-``lb_field`` layout is the third of that build. The first reached global
-routing at −9.1 ps on the APB read path, and the second, with the APB address
-registered one cycle ahead, routed clean at +13.4 ps. The ``lb_mfg`` layout is
-the second of that build. The first reached clock tree synthesis at −3.6 ps on
-the same path, because the clock insertion delay (about 290 ps) counts against
-the output port budget. ``lb_acc`` now registers a one-hot word select with the
-address (design document, section Register file), which leaves an AND-OR of
-register bits on that path. Setup now closes with +15.5 ps. The one failing
-check is hold at the fast corner on the path from the ``tms`` port to the TAP
-state register (−0.97 ps, and three more ``tms`` and ``tdi`` paths between
-−0.93 and −0.54 ps). The SDC gives the JTAG inputs a minimum delay of zero
-after the rising edge of ``tck``, while the tester drives them on the falling
-edge, so a real tester leaves about half a ``tck`` period of hold margin. The
-SDC was not changed, because a new constraint would need a new layout to count,
-so the miss stands as measured.
+Both layouts were run on the final RTL, each from a fresh copy of the tree.
+The ``lb_field`` layout ran side by side with CI runs and other simulations on
+the 8-core machine at a load average of 7 to 19, which explains its wall time,
+and the ``lb_mfg`` layout at a load average of 7 to 10. The ``lb_field``
+layout is the third of that build. The first reached global routing at
+−9.1 ps on the APB read path, and the second, with the APB address registered
+one cycle ahead, routed clean at +13.4 ps.
+
+The ``lb_mfg`` layout is the third of that build. The first reached clock tree
+synthesis at −3.6 ps on the same path, because the clock insertion delay
+(about 290 ps) counts against the output port budget. ``lb_acc`` now registers
+a one-hot word select with the address (design document, section Register
+file), which leaves an AND-OR of register bits on that path, and the second
+layout closed setup with +15.5 ps. It missed hold at the fast corner by
+0.97 ps on four paths from the ``tms`` and ``tdi`` ports into the TAP, because
+the SDC then timed these inputs from the rising edge of ``tck`` with a minimum
+delay of zero. The tester drives them on the falling edge, as IEEE 1149.1
+requires, so the SDC now times them from that edge (design document, section
+Physical design), and the third layout is clean at both corners.
 
 Known issues
 ------------
@@ -1670,14 +1671,6 @@ Known issues
    * - weighted over uniform +3.94 points against 5
      - Missed after the same two programs (+3.50 on a sample, then +3.94
        points on the full list).
-   * - ``make pnr`` of ``lb_mfg`` fails on hold by 0.97 ps
-     - The second layout of ``lb_mfg`` is routed with every net, no DRC
-       violation and positive setup slack at both corners, but four hold
-       paths from the ``tms`` and ``tdi`` ports into the TAP miss at the fast
-       corner by 0.54 to 0.97 ps, so ``syn/pnr_report.tcl`` fails. The SDC
-       times these inputs from the rising edge of ``tck`` with a minimum delay
-       of zero, while the tester drives them on the falling edge (see Layout).
-       A changed constraint would need a new layout, which was not run.
    * - CI on two cores near the two-hour limit
      - ``.ci/run`` pinned to two cores of the shared machine took 7,130 s, 70 s
        inside the two hours, on the tree before the last merges (see

@@ -98,10 +98,13 @@ set_output_delay -clock clk -max [expr {0.40 * $clk_period}] $clock_enables
 
 # JTAG ports
 # The tester drives tms and tdi on the falling edge of tck and samples tdo on
-# the rising edge, and our tdo flops launch on the falling edge. The minimum
-# delays are zero, as on the clk ports.
-set_input_delay -clock tck -max [expr {0.50 * $tck_period}] $jtag_inputs
-set_input_delay -clock tck -min 0 $jtag_inputs
+# the rising edge (IEEE 1149.1), and our tdo flops launch on the falling edge.
+# The inputs are therefore timed from the falling edge: at most a tenth of the
+# period of tester skew, at least zero, which leaves the rising-edge TAP flops
+# 0.4 of a period of setup and half a period of hold. The output minimum
+# delay is zero, as on the clk ports.
+set_input_delay -clock tck -clock_fall -max [expr {0.10 * $tck_period}] $jtag_inputs
+set_input_delay -clock tck -clock_fall -min 0 $jtag_inputs
 set_output_delay -clock tck -max [expr {0.30 * $tck_period}] $jtag_outputs
 set_output_delay -clock tck -min 0 $jtag_outputs
 

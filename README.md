@@ -183,7 +183,7 @@ but are reported apart and not counted.
 | `lb_field` synthesis on ASAP7, 600 MHz, before placement | 19,121 cells, 2,640 µm², worst setup slack +412 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mfg` synthesis, same, with `tck` at 25 MHz | 22,794 cells, 3,268 µm², worst setup slack +417 ps at the slow corner | no negative slack | `make synth` |
 | `lb_field` layout on ASAP7, 600 MHz, slow (WC) and fast (BC) corners | routed: 19,933 cells, 2,800 µm², every net routed, 0 router DRC violations, worst setup slack +30.4 ps (WC) and +376.6 ps (BC), worst hold slack +61.7 ps (WC) and +27.9 ps (BC), 226 min on 3 cores of a loaded machine | every net routed, no DRC violation, no negative slack | `make pnr` |
-| `lb_mfg` layout, same, `tck` 25 MHz | routed: 23,728 cells, 3,463 µm², every net routed, 0 router DRC violations, worst setup slack +15.5 ps (WC) and +364.8 ps (BC), worst hold slack +17.0 ps (WC) and −0.97 ps (BC, `tms` port to the TAP state register), 172 min on 4 cores of a loaded machine | every net routed, no DRC violation, no negative slack, missed by 0.97 ps of hold | `make pnr` |
+| `lb_mfg` layout, same, `tck` 25 MHz | routed: 23,725 cells, 3,463 µm², every net routed, 0 router DRC violations, worst setup slack +15.0 ps (WC) and +364.7 ps (BC), worst hold slack +59.6 ps (WC) and +23.2 ps (BC), 71 min on 4 cores of a loaded machine | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_field`, POST on the CUT model against the reference model | 2 intervals, both signatures bit for bit, every CUT control in every cycle (1,076,251 cycles) | bit for bit | `make gls` |
 | synthesized `lb_field` started from X (Icarus) | every control output known from the reset on (3,000 cycles) | known | `make gls` |
 | `.ci/run` from a fresh clone with an empty HOME, 8 cores shared with two layout runs | 2,723 s, 92 passed, 0 failed (test 1,120 s, formal 520 s, mutants 1,020 s) | | `.ci/run` |
@@ -214,12 +214,6 @@ the cause split of the undetected faults.
   therefore removes only the tied faults.
 - The X-source chains were not restitched, so chain 21 also carries 232 cells
   of the stimulation program table whose write logic is never observed.
-- The `lb_mfg` layout misses hold at the fast corner by 0.97 ps, on four paths
-  from the `tms` and `tdi` ports into the TAP (second layout of that build).
-  Setup, routing and DRC are clean. The SDC times these inputs from the rising
-  edge of `tck` with a zero minimum delay, while the tester drives them on the
-  falling edge, so a real tester leaves about half a `tck` period of margin.
-  The constraint was not changed, because that would need a new layout.
 - The `jtag` proof, with `tck` free, is undecided within the 300 s that CI
   gives a proof (no result for depth 185 after 900 s), so CI reports it apart.
   `jtag_periodic` and `jtag_periodic_24` check the same rules with a periodic
