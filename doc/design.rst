@@ -2,8 +2,8 @@ Lindsborg-LBIST design
 ======================
 
 This page describes how the block is built inside. What is seen at the ports
-and registers is specified in the interface specification, and this page does
-not repeat it. Read that first.
+and registers is specified in the Lindsborg-LBIST interface specification, and
+this page does not repeat it. Read that first.
 
 Units
 -----
@@ -85,7 +85,7 @@ gated by ``kill``, which clears every strobe while the kill lasts, from the
 cycle in which it reaches the CUT controls, so that ``lb_cmp`` never samples a CUT in reset. A
 strobe high in cycle t makes its consumer's flop change at edge t+1, so the
 effect is seen in cycle t+1. Cycle numbers below are those of the
-interface specification (cycle 0 is the first test-mode cycle, T0(p) is the
+Lindsborg-LBIST interface specification, section Pattern timing (cycle 0 is the first test-mode cycle, T0(p) is the
 first cycle of load p and Ts = T0(p) + s·D is the first cycle of shift period
 s).
 
@@ -284,9 +284,10 @@ placement aims at a density of 0.60. ``make synth`` stops after synthesis and
 times the netlist with ``syn/report.tcl``. ``make pnr`` runs the flow through
 routing and the final report in ``build/pnr/<build>`` and then checks the
 result with ``syn/pnr_report.tcl``, which fails on a missing report, a router
-DRC violation, an unrouted net, an unconstrained endpoint or a negative setup or
-hold slack at either corner. Its ``NUM_CORES`` defaults to the cores of the
-machine.
+DRC violation, an unrouted net, an unconstrained endpoint, a reset
+synchronizer output with no timed path (the false path below was not dropped)
+or a negative setup or hold slack at either corner. Its ``NUM_CORES`` defaults
+to the cores of the machine.
 
 .. list-table::
    :header-rows: 1
@@ -298,7 +299,7 @@ machine.
      - 1,667 ps (600 MHz)
    * - ``tck`` (``lb_mfg``)
      - 40,000 ps (25 MHz)
-   * - every other input and output
+   * - every other input and output, on ``clk``
      - maximum delay 30% of the ``clk`` period, minimum delay 0
    * - ``cut_req.clk_en_core``, ``cut_req.clk_en_half``
      - maximum output delay 40% of the period, for the CUT clock-gate insertion delay
@@ -308,7 +309,8 @@ machine.
    * - ``tdo``, ``tdo_en``
      - maximum output delay 30% of the ``tck`` period, minimum 0
 
-The clock-enable ports are found by counting the fields of ``cut_req_t`` in
+Every input is driven by a ``BUFx2_ASAP7_75t_R`` cell and every output drives
+3.9 fF. The clock-enable ports are found by counting the fields of ``cut_req_t`` in
 ``lb_pkg`` when the SDC is read, so a change of the struct moves them too, and a
 field that cannot be found stops the flow. Every timing exception and its
 reason:
@@ -332,9 +334,11 @@ reason:
        reset value, except the first stages of the synchronizers, which
        resolve like any other sample. A release near either edge of ``tck``
        is therefore harmless.
-   * - ``pmu_gnt``, ``pmu_abort``: maximum delay of one ``clk`` period, hold cut
-     - Both are asynchronous and enter an ``lb_sync`` each. The abort bound
-       already allows one missed edge.
+   * - ``pmu_gnt``, ``pmu_abort``: input delay 0, maximum delay of one ``clk``
+       period from the port, hold cut
+     - Both are asynchronous and enter an ``lb_sync`` each, so they get no
+       input delay against ``clk``. The abort bound already allows one missed
+       edge, and a late sample is inside it.
    * - ``clk`` and ``tck`` asynchronous, every path between them bounded to one
        ``clk`` period without clock latency, hold cut
      - The tester's clock has no phase relation to ``clk``. The crossings are

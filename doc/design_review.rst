@@ -126,8 +126,9 @@ specification.
      - CI grades a fixed random sample with its confidence interval, and a
        separate make target grades the full lists.
      - ``fault_grade`` and ``make faults`` (samples), ``make faults-full``
-       (full lists over several processes). The full lists have not been
-       graded (see the known issues)
+       (full lists over several processes). The full lists were graded, but
+       the SAT proofs of the transition faults were not finished
+       (Lindsborg-LBIST verification, section Known issues).
    * - R1
      - The PMU aborts in mid-shift and holds ``pmu_abort`` until ``pmu_req``
        falls. If the exit waits for the abort to fall before dropping the

@@ -1,7 +1,8 @@
 Lindsborg-LBIST verification
 ============================
 
-The block is verified against the interface specification by testbenches that
+The block is verified against the Lindsborg-LBIST interface specification by
+testbenches that
 were written from it without reading the RTL. Expected values come from one
 transaction-level reference model, or from an independent implementation (the
 kyupy gate-level flow and its Python fold model, and a Python model checked
@@ -64,8 +65,8 @@ kyupy reads. A pattern logger bound into ``lb_field`` writes the loaded chain
 inputs of every shift and the RTL's interval signatures. The Python flow loads
 each logged pattern into the scan cells, simulates the capture (core pulses,
 then half pulses after the stagger), unloads through the length and X masks,
-folds into the MISR and compares every signature bit for bit
-(``dv/netlist/README.rst`` gives the log format). ``make xreach`` simulates X
+folds into the MISR and compares every signature bit for bit (the document
+Netlist signature check in ``dv/netlist`` gives the log format). ``make xreach`` simulates X
 from the RAM over every capture up to 4 core and 4 half pulses and checks that
 the chains reached are contained in ``x_source_chains``.
 
@@ -77,8 +78,9 @@ transition faults of the CUT netlist on the patterns that the RTL logged. The
 simulation is three-valued with the RAM read data X, so a fault effect that
 shows only through an X is no detection. Transition faults are graded on every
 pair of consecutive pulses within one domain, and a captured effect must reach
-an observed cell through the rest of the window. The fault grading notes in
-``dv/fault`` give the fault models, the cause classes and the proofs.
+an observed cell through the rest of the window. The grader's own document,
+Fault grading (in ``dv/fault``), gives the fault models, the cause classes and
+the proofs.
 
 A fault leaves the denominator only when it is proven untestable, either tied
 by structural constant propagation from the test-mode inputs or redundant by a
@@ -733,7 +735,8 @@ pulse (lead), after the last pulse (trail) and before the first shift edge of
 the next load (settle), the n-th core or half pulse, the stagger between the
 last core and the first half pulse, the final unload and the exit (after
 ``unload_done``). This relies on ``kill`` rising in the first cycle in which the
-outputs are safe, as the kill path of the design document describes.
+outputs are safe, as the Lindsborg-LBIST design describes in section Kill
+path.
 
 A configuration error is covered once per start source and once per code from
 any source. The POST program is a constant of the build, so POST reaches only
@@ -994,8 +997,8 @@ zero) and POST starts at every reset release.
 Verilator evaluates the library's UDP flop models in zero delay such that a flop
 can take the new value of the flop before it: a two-flop chain of
 ``DFFASRHQNx1_ASAP7_75t_R`` shifts in one edge. ``gls_post`` therefore takes the
-two sequential cells of the netlist (``DFFASRHQNx1`` and ``DLLx1``) from
-behavioural models in ``dv/gls/lb_gls_cells.sv`` and every other cell from the
+three sequential cells of the netlist (``DFFASRHQNx1``, ``DFFHQx4`` and
+``DLLx1``) from behavioural models in ``dv/gls/lb_gls_cells.sv`` and every other cell from the
 platform. Icarus runs every cell from the platform's models.
 
 The results below are from the netlist of the current RTL that the OpenROAD
@@ -1160,7 +1163,7 @@ Exclusions are kept in ``dv/coverage_waivers``, each with its reason, and
   reads that text, so a waiver never moves to another line unnoticed.
 
 The figures below are from ``make coverage`` in the ``.ci/run`` of the final
-tree described under continuous integration, after its full ``make test`` (59
+tree described in section Continuous integration, after its full ``make test`` (59
 tests). Every cover point was hit (70 of 70) and no line or branch of ``rtl/``
 is left uncovered outside the waivers.
 
@@ -1260,7 +1263,7 @@ is left uncovered outside the waivers.
 An earlier full run, before the read view of ``lb_acc`` became a registered
 word select, left four holes. Three were ``else`` arms of the former read
 decode (an unaligned address, and MODE and COMP_MASK in the field build). The
-new read view (design document, section Register file) has no such arms, and
+new read view (Lindsborg-LBIST design, section Register file) has no such arms, and
 those reads are still checked by ``acc``, which reads every word address below
 0x1000 and 64 unaligned ones in two field configurations and a manufacturing
 one against the register table. The functions that give each read word its
@@ -1586,8 +1589,8 @@ Layout
 
 ``make synth`` synthesizes each build in the OpenROAD flow on ASAP7 and times
 the buffered netlist before placement (``syn/report.tcl``). ``make pnr`` lays
-each build out whole (the constraints are described in the design document,
-section Physical design) and ``syn/pnr_report.tcl`` reads the routed result.
+each build out whole (the constraints are described in the Lindsborg-LBIST
+design, section Physical design) and ``syn/pnr_report.tcl`` reads the routed result.
 Slack after routing is taken with the extracted parasitics, at the slow (WC)
 and fast (BC) corners, with ``clk`` at 600 MHz and ``tck`` at 25 MHz.
 
@@ -1634,14 +1637,14 @@ one cycle ahead, routed clean at +13.4 ps.
 The ``lb_mfg`` layout is the third of that build. The first reached clock tree
 synthesis at −3.6 ps on the same path, because the clock insertion delay
 (about 290 ps) counts against the output port budget. ``lb_acc`` now registers
-a one-hot word select with the address (design document, section Register
-file), which leaves an AND-OR of register bits on that path, and the second
+a one-hot word select with the address (Lindsborg-LBIST design, section
+Register file), which leaves an AND-OR of register bits on that path, and the second
 layout closed setup with +15.5 ps. It missed hold at the fast corner by
 0.97 ps on four paths from the ``tms`` and ``tdi`` ports into the TAP, because
 the SDC then timed these inputs from the rising edge of ``tck`` with a minimum
 delay of zero. The tester drives them on the falling edge, as IEEE 1149.1
-requires, so the SDC now times them from that edge (design document, section
-Physical design), and the third layout is clean at both corners.
+requires, so the SDC now times them from that edge (Lindsborg-LBIST design,
+section Physical design), and the third layout is clean at both corners.
 
 Known issues
 ------------
@@ -1654,7 +1657,7 @@ Known issues
      - reason
    * - stuck-at coverage 88.17% against 95%
      - Missed after two programs: hand-made weight sets with 2 core and 2 half
-       pulses (87.05% on a sample), then sets chosen on the netlist by
+       pulses (87.05% on the sample of ``make faults``), then sets chosen on the netlist by
        ``make weights`` with 4 and 4 pulses (88.17% on the full list). Of the
        43,309 undetected faults, 15,574 are tied by the test-mode constants,
        383 have no path to an observed cell, 2,494 were never excited and
@@ -1663,14 +1666,14 @@ Known issues
        We reason, without having measured it, that a per-chain weight cannot
        bias them because one chain carries compare bits of both polarities.
    * - transition coverage 55.37% against 85%
-     - Missed after the same two programs (52.40% on a sample, then 55.37% on
-       the full list with every consecutive pulse pair graded). Of the 223,871
+     - Missed after the same two programs (52.40% on the sample of
+       ``make faults``, then 55.37% on the full list with every consecutive pulse pair graded). Of the 223,871
        undetected faults, 41,830 are tied, 428 have no path, 21,196 are
        cross-domain only, 88,621 never made a transition and 71,796 were
        launched but not propagated.
    * - weighted over uniform +3.94 points against 5
-     - Missed after the same two programs (+3.50 on a sample, then +3.94
-       points on the full list).
+     - Missed after the same two programs (+3.50 on the sample of
+       ``make faults``, then +3.94 points on the full list).
    * - CI on two cores near the two-hour limit
      - ``.ci/run`` pinned to two cores of the shared machine took 7,130 s, 70 s
        inside the two hours, on the tree before the last merges (see

@@ -100,13 +100,13 @@ The field build `lb_field` contains none of this logic.
 
 ## Documents
 
-| document | content |
-| --- | --- |
-| `doc/interface.rst` | ports, registers, timing of every CUT control output, run length, errors, safety and resets |
-| `doc/design.rst` | units, internal strobes and their timing |
-| `doc/verification.rst` | testbench, reference model, tests and measured figures |
-| `doc/design_review.rst` | review findings with their fixes and covering tests |
-| `sw/lb_regs.h` | register header for software |
+| document | file | content |
+| --- | --- | --- |
+| Lindsborg-LBIST interface specification | `doc/interface.rst` | ports, registers, timing of every CUT control output, run length, errors, safety and resets |
+| Lindsborg-LBIST design | `doc/design.rst` | units, internal strobes and their timing, physical design and its constraints |
+| Lindsborg-LBIST verification | `doc/verification.rst` | testbench, reference model, tests, proofs and measured figures |
+| Design review | `doc/design_review.rst` | review findings with their fixes and covering tests |
+| register header | `sw/lb_regs.h` | register map for software |
 
 ## Build and test
 
@@ -135,7 +135,7 @@ constant check) in parallel and ends with a line
 | `make faults-full` | the full collapsed stuck-at and transition lists of the POST program, and the full stuck-at list of the uniform and hold-off runs, spread over `JOBS` processes (default `nproc`) |
 | `make toggles` | mean CUT toggles per shift cycle with holding off and on |
 | `make synth` | ASAP7 synthesis of each build in the OpenROAD flow (`build/synth/<build>`) and its timing before placement at 600 MHz |
-| `make pnr` | layout of each build whole in the OpenROAD flow (`build/pnr/<build>`), checked by `syn/pnr_report.tcl`; `NUM_CORES` defaults to `nproc` |
+| `make pnr` | layout of each build whole in the OpenROAD flow (`build/pnr/<build>`), checked by `syn/pnr_report.tcl`, with `NUM_CORES` defaulting to `nproc` |
 | `make gls` | gate-level tests of the synthesized `lb_field` (after `make synth`): a POST against the reference model in Verilator, and a reset from X in Icarus |
 | `make format-check` | fails if an `rtl/*.sv` file differs from `verible-verilog-format` output |
 
@@ -192,8 +192,8 @@ but are reported apart and not counted.
 ## Known issues
 
 Each line is a missed target, a check that is not met or not run, or a
-weakness found, with its reason. `doc/verification.rst` gives the detail and
-the cause split of the undetected faults.
+weakness found, with its reason. Lindsborg-LBIST verification, section Known
+issues, gives the detail and the cause split of the undetected faults.
 
 - Stuck-at coverage is 88.17% over the full list against 95%, after two
   programs (hand-made weight sets, then sets chosen on the netlist by
@@ -212,6 +212,15 @@ the cause split of the undetected faults.
   list, because about 168,000 proofs at 0.23 s each would take about 3.5 hours
   on 3 processes. The transition figure without proven-untestable faults
   therefore removes only the tied faults.
+- A fault counts as proven redundant only when no state of one frame lets it
+  reach a useful flop, and a transition proof ignores the launch condition.
+  The figure without proven-untestable faults is therefore a lower bound of
+  the testable coverage.
+- The grader observes only the scan cells, so faults on the output gating
+  behind the last cell of a chain count as undetected.
+- `fault_grade` writes no coverage data, because `dv/fault/run.sh` does not
+  pass plusargs to its simulation, and the `pwr` unit test runs three seeds
+  into one coverage file, so only the last seed counts.
 - The X-source chains were not restitched, so chain 21 also carries 232 cells
   of the stimulation program table whose write logic is never observed.
 - The `jtag` proof, with `tck` free, is undecided within the 300 s that CI
