@@ -82,12 +82,12 @@ Timing strobes
 
 ``lb_occ`` works one cycle ahead of the ports. Each of its outputs is a flop
 gated by ``kill``, which clears every strobe while the kill lasts, from the
-cycle in which it reaches the CUT controls, so that ``lb_cmp`` never samples a CUT in reset. A
-strobe high in cycle t makes its consumer's flop change at edge t+1, so the
-effect is seen in cycle t+1. Cycle numbers below are those of the
-Lindsborg-LBIST interface specification, section Pattern timing (cycle 0 is the first test-mode cycle, T0(p) is the
-first cycle of load p and Ts = T0(p) + s·D is the first cycle of shift period
-s).
+cycle in which it reaches the CUT controls, so that ``lb_cmp`` never samples a
+CUT in reset. A strobe high in cycle t makes its consumer's flop change at edge
+t+1, so the effect is seen in cycle t+1. Cycle numbers below are those of the
+Lindsborg-LBIST interface specification, section Pattern timing (cycle 0 is the
+first test-mode cycle, T0(p) is the first cycle of load p and Ts = T0(p) + s·D
+is the first cycle of shift period s).
 
 .. list-table::
    :header-rows: 1
@@ -310,9 +310,9 @@ to the cores of the machine.
      - maximum output delay 30% of the ``tck`` period, minimum 0
 
 Every input is driven by a ``BUFx2_ASAP7_75t_R`` cell and every output drives
-3.9 fF. The clock-enable ports are found by counting the fields of ``cut_req_t`` in
-``lb_pkg`` when the SDC is read, so a change of the struct moves them too, and a
-field that cannot be found stops the flow. Every timing exception and its
+3.9 fF. The clock-enable ports are found by counting the fields of
+``cut_req_t`` in ``lb_pkg`` when the SDC is read, so a change of the struct
+moves them too, and a field that cannot be found stops the flow. Every timing exception and its
 reason:
 
 .. list-table::
