@@ -1704,8 +1704,9 @@ Known issues
        the last cell of a chain count as undetected.
    * - ``jtag`` undecided
      - With ``tck`` free (any pause, at least 10 ``clk`` edges a period) the
-       bounded proof had no result for depth 185 after 900 s, beyond the
-       300 s that ``make formal`` gives each proof, so CI stops it undecided
+       bounded proof had no result for depth 185 after 900 s (``make formal
+       PROOFS=jtag FORMAL_TIMEOUT=900``), beyond the 300 s that ``make formal``
+       gives each proof, so CI stops it undecided
        and reports it apart. ``jtag_periodic`` and ``jtag_periodic_24`` check
        the same rules with a periodic ``tck`` and pass.
    * - periodic JTAG proofs cover ratios of 10 to 12 and 24 only
@@ -1713,7 +1714,8 @@ Known issues
        ``clk`` periods. A ``tck`` that pauses or changes its period, and the
        ratios from 13 to 23 and above 24, are left to ``jtag``.
    * - ``jtag_any_ratio`` fails
-     - The proof fails on the specification's RESULT 3 bound at BMC step 40.
+     - The proof fails in ``make formal`` on the specification's RESULT 3
+       bound at BMC step 40.
        Both clocks are free, so their ratio can change within one reset
        report. In the counterexample ``clk`` gives four edges after ``rst_n``
        rises before ``tck`` echoes the report (a TAP reset holds the echo low

@@ -156,8 +156,8 @@ of any tool that is missing and the Python environment, runs `make lint`,
 that order, and ends with one line `N passed, N failed` that counts each lint
 build, each test, the elaboration, the coverage check, the formal run as a
 whole and each mutant that is killed or proved equivalent (a waived mutant is
-not counted). It prints the time of each target and the number of cores, and exits
-non-zero if any check failed. The known issues of `dv/known_issues.list` run
+not counted). It prints the time of each target and the number of cores, and
+exits non-zero if any check failed. The known issues of `dv/known_issues.list` run
 but are reported apart and not counted.
 
 ## Measured results
@@ -195,18 +195,18 @@ Each line is a missed target, a check that is not met or not run, or a
 weakness found, with its reason. Lindsborg-LBIST verification, section Known
 issues, gives the detail and the cause split of the undetected faults.
 
-- Stuck-at coverage is 88.17% over the full list against 95%, after two
-  programs (hand-made weight sets, then sets chosen on the netlist by
-  `make weights`). Of the 43,309 undetected faults 15,574 are tied by the
-  test-mode constants, and we believe, without having measured it, that most
-  of the rest sit behind the wide comparators and decoders, which a per-chain
-  weight cannot bias.
-- Transition coverage is 55.37% over the full list against 85%, after the same
-  two programs and with 4 core and 4 half pulses graded pair by pair. 88,621 of
-  the 223,871 undetected faults never made a transition and 71,796 were
-  launched but not propagated.
+- Stuck-at coverage is 88.17% over the full list (`make faults-full`)
+  against 95%, after two programs (hand-made weight sets, then sets chosen on
+  the netlist by `make weights`). Of the 43,309 undetected faults 15,574 are
+  tied by the test-mode constants, and we believe, without having measured
+  it, that most of the rest sit behind the wide comparators and decoders,
+  which a per-chain weight cannot bias.
+- Transition coverage is 55.37% over the full list (`make faults-full`)
+  against 85%, after the same two programs and with 4 core and 4 half pulses
+  graded pair by pair. 88,621 of the 223,871 undetected faults never made a
+  transition and 71,796 were launched but not propagated.
 - Weighted patterns beat uniform ones by 3.94 points on the full stuck-at
-  list against the 5 required.
+  list (`make faults-full`) against the 5 required.
 - The SAT proofs of the undetected transition faults were not finished.
   `make faults-full` was stopped after the simulation of the full transition
   list, because about 168,000 proofs at 0.23 s each would take about 3.5 hours
@@ -224,16 +224,16 @@ issues, gives the detail and the cause split of the undetected faults.
 - The X-source chains were not restitched, so chain 21 also carries 232 cells
   of the stimulation program table whose write logic is never observed.
 - The `jtag` proof, with `tck` free, is undecided within the 300 s that CI
-  gives a proof (no result for depth 185 after 900 s), so CI reports it apart.
+  gives a proof (no result for depth 185 after 900 s in
+  `make formal PROOFS=jtag FORMAL_TIMEOUT=900`), so CI reports it apart.
   `jtag_periodic` and `jtag_periodic_24` check the same rules with a periodic
   `tck` of 10 to 12 and of 24 `clk` periods and pass, so a pausing `tck` and
   the other ratios are unchecked.
-- `jtag_any_ratio`, with both clocks free, fails on the specification's
-  RESULT 3 bound, which its harness now checks exactly (it used to check a
-  rule of 5 `tck` edges taken from the bridge). When `clk` runs fast and then
-  slower than `tck` within one reset report, RESULT 3 comes one `tck` edge
-  past the bound. This lies outside the specification's `clk` of at least ten
-  times `tck`, so other ratios are unchecked.
+- `jtag_any_ratio`, with both clocks free, fails in `make formal` on the
+  specification's RESULT 3 bound, which its harness checks exactly. When `clk`
+  runs fast and then slower than `tck` within one reset report, RESULT 3 comes
+  one `tck` edge past the bound. This lies outside the specification's `clk`
+  of at least ten times `tck`, so other ratios are unchecked.
 - Two mutants are waived (m05 and m19), each equivalent only inside `lb_core`
   and without an eqy proof of the pair.
 - The gate-level POST in Verilator uses behavioural models of the ASAP7 flops
