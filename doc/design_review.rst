@@ -110,7 +110,7 @@ specification.
      - None in the architecture. The CUT model is built as a plausible
        controller before measuring, and the ratio is measured and a miss
        listed.
-     - ``make toggles``: 27.6% of the hold-off figure at d = 12
+     - ``make toggles``: 28.1% of the hold-off figure at d = 12
    * - DR11
      - At d = 12 neighbouring bits of one chain differ with probability 0.125,
        so a decoder whose select register sits in consecutive cells almost
