@@ -421,15 +421,15 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
    * - ``iso``
      - abc pdr
      - full
-     - 29 s
+     - 19 s
    * - ``seq``
      - abc pdr
      - full
-     - 4 s
+     - 3 s
    * - ``occ``
      - smtbmc with Yices, k-induction
      - full (k = 8)
-     - 4 s
+     - 3 s
    * - ``jtag``
      - abc bmc3 after scorr and dretime
      - bounded, depth 220
@@ -437,25 +437,20 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
    * - ``jtag_periodic``
      - abc bmc3 after scorr and dretime
      - bounded, depth 264
-     - 26 s
+     - 27 s
    * - ``jtag_periodic_24``
      - abc bmc3 after scorr and dretime
      - bounded, depth 528
-     - 31 s
+     - 30 s
    * - ``jtag_any_ratio``
      - abc bmc3
      - bounded, depth 72
-     - 12 s, fails at step 40
+     - 13 s, fails at step 40
 
-The run times are wall-clock times of one ``make formal`` run of the eight
-proofs on the shared build machine, at a load average of 3 to 7 on 8 cores,
-which took 434 s, 300 s of them spent on ``jtag``. The CPU time was close to
-the wall-clock time in this run (433 s in all). A run before the RESULT 3
-bound was corrected, at a load average of about 11, took 522 s, and one at a
-load average of about 35 took 8, 117, 12 and 112 s for the first four.
-The ``occ`` time is from later runs of ``make formal PROOFS=occ`` pinned to
-one core, at a load average of about 9, which took 3.5 to 4.0 s each and
-about as much CPU time.
+The run times are wall-clock times of ``make formal`` in the final two-core
+run of ``.ci/run`` (see Continuous integration), which took 396 s for the
+eight proofs, 300 s of them spent on ``jtag``. An earlier run on 8 cores at a
+load average of 3 to 7 took 434 s, with about as much CPU time.
 
 The ``occ`` proof is a k-induction, because PDR did not converge on the
 window counters in two runs of about ten minutes each, nor in 300 s with the
@@ -1109,23 +1104,22 @@ equivalent, and eqy reported it.
        ``lb_seq`` asserts (``a_apb_start_allowed``), so the dropped term never
        matters in ``lb_core``. No proof of the pair was made.
 
-In the ``.ci/run`` on 8 cores described under continuous integration,
-``make mutants`` took 638 s. It killed 25 mutants, proved m11, m23 and m30
-equivalent and printed the two waivers. It reported m07 as gone, because the
-formatter had realigned that line of ``lb_acc`` when a neighbouring
-declaration changed. The tool now compares old text with runs of white space
-folded, and m07 is killed by ``acc`` (run alone with
-``scripts/mutants.py run m07``).
+In the final two-core run of ``.ci/run`` (section Continuous integration),
+``make mutants`` took 1,415 s. It killed 24 mutants, proved m11, m23, m30 and
+m32 equivalent and printed the two waivers, so it counted 28 passed and 0
+failed.
 
-After the redraw, the five new rows were run alone with ``scripts/mutants.py
-run m32 m33 m34 m35 m36 --jobs 2``. ``acc`` killed m33, m34 and m36, and eqy
-proved m32 equivalent with ``lb_tap.eqy``. m35 gives ``chan_out`` a reset value
-of ones, which the specification had left open, and it first survived
-``decomp``. The specification now says that a ``clk``-domain reset forces
-``chan_out`` low, ``decomp`` checks that in reset and in a reset after its last
-run, and m35 is killed. The six older rows of ``lb_acc`` (m02, m07, m10, m13,
-m22 and m27) were run alone on the new read view as well, and ``acc`` killed
-each. The whole ``make mutants`` has not been run on the new table.
+m35 gives ``chan_out`` a reset value of ones, which the specification had left
+open, and it first survived ``decomp``. The specification now says that a
+``clk``-domain reset forces ``chan_out`` low, ``decomp`` checks that in reset
+and in a reset after its last run, and m35 is killed.
+
+For m05 and m19 a miter of two copies of ``lb_core``, one mutated, was tried
+in SymbiYosys (signal correspondence, then PDR). It proved m19 in the field
+build, but in the manufacturing build it merged only 186 of about 16,000
+registers and PDR had not finished after several minutes, and for m05 it did
+not decide either. Neither run fits the time a mutant may take in CI, so the
+miter is not part of ``make mutants`` and both rows stay waived.
 
 Code coverage
 -------------
@@ -1308,58 +1302,45 @@ unchanged file. The test program of the field testbench is one coroutine of
 about 14 MB, which cannot be split. Every file over 4 MB is compiled at ``-O0``
 and every other file at ``-O1``.
 
-The table gives two full runs of ``.ci/run``, each from a fresh clone with an
-empty HOME. The eight-core run is of the final tree. It shared the machine
-with two layout runs (7 threads) and the two-core run, at a load average of 7
-to 19, and ended with 92 passed and 0 failed in 2,723 s. The two-core run was
-pinned to two cores with ``taskset``, so that ``nproc`` and the runners saw
-two, and ran on the tree before the last merges (the JTAG proofs with a
-periodic ``tck``, the shared test harness, the release test and the full fault
-figures), with 57 tests and 4 counted proofs. It ended with 90 passed and 0
-failed in 7,130 s. The two pinned cores were not kept free of the other work,
-which held the load average of the machine at 11 to 19, so the run had only
-part of them.
+The table gives the final run of ``.ci/run``, from a fresh clone with an empty
+HOME, pinned to two cores of the 8-core build machine with ``taskset``, so that
+``nproc`` and the runners saw two. The other cores ran formal and documentation
+work at a load average of 3 to 7. The run installed ``ccache``, which the
+machine lacked, and ended with 92 passed and 0 failed in 3,656 s.
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 18 18 20
+   :widths: 50 24 26
 
    * - step
-     - 8 cores
      - 2 cores
      - measured by
    * - ``make lint``, each build
-     - 2 s
-     - 5 s
+     - 1 s
      - ``.ci/run``
    * - ``make test``
-     - 1,120 s (59 tests)
-     - 3,227 s (57 tests)
+     - 1,809 s (59 tests)
      - ``.ci/run``
    * - ``make elab``, ``make coverage``
-     - 6 s, 3 s
-     - 10 s, 4 s
+     - 4 s, 2 s
      - ``.ci/run``
    * - ``make formal``
-     - 520 s (8 proofs, two of them known issues)
-     - 445 s (6 proofs, two of them known issues)
+     - 396 s (8 proofs, two of them known issues)
      - ``.ci/run``
    * - ``make mutants`` (30 mutants, 4 eqy proofs)
-     - 1,020 s
-     - 3,369 s
+     - 1,415 s
      - ``.ci/run``
-   * - whole run
-     - 2,723 s
-     - 7,130 s
+   * - whole run, with the installs
+     - 3,656 s
      - ``.ci/run``
 
-The two-core run ended 70 s inside the two hours that a run may take, which is
-not the margin that CI asks for. Its cores were shared, so a machine of two
-free cores should take less, but that has not been measured. ``make test`` and
-``make mutants`` take most of the time, because the longest tests
-(``post_retry``, ``post_default``, ``cut`` and ``regacc``) are single-threaded
-simulations of several minutes each and every mutant builds and runs its
-tests again.
+The run ends well inside the two hours that a run may take on two cores, but
+it misses the aims of half an hour in all and ten minutes for lint, test and
+elab. ``make test`` and ``make mutants`` take most of the time. The longest
+tests (``post_retry``, ``netlist_sig_default``, ``regacc``, ``fault_grade``
+and ``cut``) take several minutes each, builds included, and every mutant
+builds and runs its unit test again, most of it in the Verilator build (about
+50 s for ``acc``, with or without coverage).
 
 Earlier measurements of single steps:
 
@@ -1676,13 +1657,14 @@ Known issues
    * - weighted over uniform +3.94 points against 5
      - Missed after the same two programs (+3.50 on the sample of
        ``make faults``, then +3.94 points on the full list).
-   * - CI on two cores near the two-hour limit
-     - ``.ci/run`` pinned to two cores of the shared machine took 7,130 s, 70 s
-       inside the two hours, on the tree before the last merges (see
-       Continuous integration). The cores were shared with other work, so a
-       free two-core machine should take less, but that is not measured, and
-       the final tree adds two short tests and two proofs of about a minute
-       each. ``make test`` and ``make mutants`` take most of the time.
+   * - two mutants waived (m05, m19)
+     - Each is equivalent only inside ``lb_core``, and a miter of two copies of
+       ``lb_core`` did not decide within the time a mutant may take (see
+       Mutants).
+   * - CI time on two cores
+     - ``.ci/run`` took 3,656 s on two cores against the aim of half an hour,
+       and lint, test and elab took 1,815 s against the aim of ten minutes
+       (see Continuous integration). It ends well inside the two-hour limit.
    * - coverage data of ``fault_grade`` and of two ``pwr`` seeds
      - ``dv/fault/run.sh`` does not pass plusargs to its simulation, so
        ``fault_grade`` writes no data of its own and is waived. The ``pwr`` unit

@@ -178,7 +178,7 @@ but are reported apart and not counted.
 | `rtl/` line and branch coverage, `lb_field` | 100% of lines (480 of 480), 100% of branches (306 of 306), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
 | `rtl/` line and branch coverage, `lb_mfg` | 100% of lines (602 of 602), 100% of branches (454 of 454), same | 90% each | `make coverage` |
 | cover points of the test plan | 70 of 70 hit | every one | `make coverage` |
-| formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window full (k-induction, k = 8, 4 s), JTAG access with a periodic `tck` of 10 to 12 `clk` periods (depth 264) and of 24 (depth 528) passing in 26 and 31 s. JTAG access with a free `tck` is undecided within CI's 300 s, and with both clocks free it fails on the specification's RESULT 3 bound when the clock ratio changes within a reset report (both known issues) | every proof decided and passing | `make formal` |
+| formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window full (k-induction, k = 8, 3 s), JTAG access with a periodic `tck` of 10 to 12 `clk` periods (depth 264) and of 24 (depth 528) passing in 27 and 30 s. JTAG access with a free `tck` is undecided within CI's 300 s, and with both clocks free it fails on the specification's RESULT 3 bound when the clock ratio changes within a reset report (both known issues) | every proof decided and passing | `make formal` |
 | deliberate test bugs (mutants) | 30 drawn: 24 killed, 4 proved equivalent by eqy, 2 waived | at most 2 waived | `make mutants` |
 | `lb_field` synthesis on ASAP7, 600 MHz, before placement | 19,121 cells, 2,640 µm², worst setup slack +412 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mfg` synthesis, same, with `tck` at 25 MHz | 22,794 cells, 3,268 µm², worst setup slack +417 ps at the slow corner | no negative slack | `make synth` |
@@ -186,8 +186,7 @@ but are reported apart and not counted.
 | `lb_mfg` layout, same, `tck` 25 MHz | routed: 23,725 cells, 3,463 µm², every net routed, 0 router DRC violations, worst setup slack +15.0 ps (WC) and +364.7 ps (BC), worst hold slack +59.6 ps (WC) and +23.2 ps (BC), 71 min on 4 cores of a loaded machine | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_field`, POST on the CUT model against the reference model | 2 intervals, both signatures bit for bit, every CUT control in every cycle (1,076,251 cycles) | bit for bit | `make gls` |
 | synthesized `lb_field` started from X (Icarus) | every control output known from the reset on (3,000 cycles) | known | `make gls` |
-| `.ci/run` from a fresh clone with an empty HOME, 8 cores shared with two layout runs | 2,723 s, 92 passed, 0 failed (test 1,120 s, formal 520 s, mutants 1,020 s) | | `.ci/run` |
-| `.ci/run`, same, pinned to 2 shared cores, tree before the last merges | 7,130 s, 90 passed, 0 failed (test 3,227 s, formal 445 s, mutants 3,369 s) | well inside two hours on two cores, missed | `.ci/run` |
+| `.ci/run` from a fresh clone with an empty HOME, pinned to 2 cores of the build machine | 3,656 s, 92 passed, 0 failed (test 1,809 s, formal 396 s, mutants 1,415 s) | well inside two hours on two cores, aim half an hour (missed) | `.ci/run` |
 
 ## Known issues
 
@@ -234,12 +233,12 @@ issues, gives the detail and the cause split of the undetected faults.
   runs fast and then slower than `tck` within one reset report, RESULT 3 comes
   one `tck` edge past the bound. This lies outside the specification's `clk`
   of at least ten times `tck`, so other ratios are unchecked.
-- Two mutants are waived (m05 and m19), each equivalent only inside `lb_core`
-  and without an eqy proof of the pair.
+- Two mutants are waived (m05 and m19), each equivalent only inside `lb_core`.
+  A miter of two copies of `lb_core` proved m19 in the field build only and
+  did not decide m05, within far more than a mutant may take in CI.
 - The gate-level POST in Verilator uses behavioural models of the ASAP7 flops
   and latch, because Verilator runs the library's UDP models with a
   race between flops. The Icarus reset test uses the library's own models.
-- `.ci/run` pinned to two cores of the shared machine took 7,130 s, only 70 s
-  inside the two hours a run may take, on the tree before the last merges.
-  Its cores were shared with other work, so a free two-core machine should
-  take less, but that is not measured.
+- `.ci/run` takes 3,656 s on two cores, well inside the two-hour limit but
+  against an aim of half an hour, and lint, test and elab take 1,815 s of it
+  against an aim of ten minutes.
