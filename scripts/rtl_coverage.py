@@ -97,13 +97,14 @@ def main():
     failures += errors
     data = []
     for test in run_tests.parse_list(root / "dv" / "tests.list"):
-        dat = tests_dir / test.name / "coverage.dat"
         if test.name in no_data:
             continue
-        if dat.is_file():
-            data.append(str(dat))
+        files = sorted((tests_dir / test.name).glob(run_tests.COVERAGE_FILES))
+        if files:
+            data.extend(str(dat) for dat in files)
         else:
-            failures.append(f"no coverage data from {test.name} ({dat})")
+            failures.append(f"no coverage data from {test.name} "
+                            f"({tests_dir / test.name / run_tests.COVERAGE_FILES})")
     if not data:
         print("no coverage data, run make test first")
         return 1

@@ -34,8 +34,11 @@ VERILATOR_FLAGS = [
 ]
 
 # Every test runs in its own build folder and leaves its coverage data there. The run
-# scripts that change to the repository root pass the plusarg on to their simulation.
+# scripts that change to the repository root pass the plusarg on to their simulation. A
+# script that runs several simulations gives each its own file matching COVERAGE_FILES,
+# and make coverage merges them all.
 COVERAGE_FILE = "coverage.dat"
+COVERAGE_FILES = "coverage*.dat"
 
 PASS_LINE = re.compile(r"^\s*PASS\b")
 FAIL_LINE = re.compile(r"^\s*FAIL\b")
@@ -233,7 +236,8 @@ class Runner:
     def run_one(self, test):
         test_build = self.build / test.name
         test_build.mkdir(parents=True, exist_ok=True)
-        (test_build / COVERAGE_FILE).unlink(missing_ok=True)
+        for stale in test_build.glob(COVERAGE_FILES):
+            stale.unlink()
         log = test_build / "run.log"
         if test.name in self.wait_for:
             self.wait_for[test.name].wait()

@@ -4,8 +4,9 @@ set -u -o pipefail
 
 root="$(cd "$(dirname "$0")/../../.." && pwd)"
 build="${BUILD_DIR:-$root/build/pwr}"
+out="${LB_BUILD_DIR:-$build}"
 seeds="${SEEDS:-1 2 3}"
-mkdir -p "$build"
+mkdir -p "$build" "$out"
 
 result=PASS
 if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
@@ -20,9 +21,13 @@ if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   exit 1
 fi
 
+# Each seed writes a coverage file of its own into the test's folder, because a shared
+# file would keep only the last seed. make coverage merges every coverage*.dat there.
 for seed in $seeds; do
-  log="$build/seed_$seed.log"
-  if timeout 50 "$build/obj/lb_pwr_tb" +seed="$seed" >"$log" 2>&1 && grep -q '^TB PASS$' "$log"; then
+  log="$out/seed_$seed.log"
+  if timeout 50 "$build/obj/lb_pwr_tb" +seed="$seed" \
+    "+verilator+coverage+file+$out/coverage_seed$seed.dat" >"$log" 2>&1 \
+    && grep -q '^TB PASS$' "$log"; then
     echo "seed $seed: pass ($(grep '^checks' "$log"))"
   else
     tail -n 25 "$log"
