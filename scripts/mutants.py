@@ -8,6 +8,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -512,7 +513,10 @@ def run(root, jobs, ids, keep):
     out.mkdir(parents=True, exist_ok=True)
     python = run_tests.default_python(root)
     cache = root / "build" / "ccache"
-    workers = max(1, jobs // run_tests.BUILD_JOBS)
+    # One mutant per core. Much of a mutant's time goes to single-threaded steps (the lint,
+    # Verilator's own pass, the link and the simulation), so a second mutant uses the core
+    # that the compilers of the first leave idle.
+    workers = max(1, jobs)
 
     # Every catching test must pass on the unmutated tree first
     needed = sorted({row.test for row in rows if row.test in tests and row.id not in notes})
@@ -523,7 +527,8 @@ def run(root, jobs, ids, keep):
         runner = run_tests.Runner(base, base / "build" / "tests", jobs, python, cache)
         for result in runner.run_all([tests[name] for name in needed], lambda result: None):
             baseline[result.name] = result.status
-            print(f"base     {result.name:<16} {result.status}", flush=True)
+            print(f"base     {result.name:<16} {result.status} ({result.seconds:.0f} s)",
+                  flush=True)
 
     def one(row):
         fate, config, reason = notes.get(row.id, (None, None, None))
@@ -569,13 +574,17 @@ def run(root, jobs, ids, keep):
             shutil.rmtree(tree, ignore_errors=True)
         return row, status, reason
 
+    def timed(row):
+        start = time.monotonic()
+        return (*one(row), time.monotonic() - start)
+
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for row, status, reason in pool.map(one, rows):
+        for row, status, reason, seconds in pool.map(timed, rows):
             results.append((row, status, reason))
             print(f"{status:<10} {row.id} {row.unit:<6} {row.file}:{row.line} {row.operator}"
-                  f" ({row.test}){'  ' + reason if reason and status != 'killed' else ''}",
-                  flush=True)
+                  f" ({row.test}, {seconds:.0f} s)"
+                  f"{'  ' + reason if reason and status != 'killed' else ''}", flush=True)
 
     with open(out / "results.tsv", "w", encoding="utf-8") as handle:
         handle.write("id\tunit\tstatus\treason\n")

@@ -22,13 +22,15 @@ mkdir -p "$build"
 
 # The test program is one coroutine of over 10 MB of C++, which output splitting cannot
 # divide. We compile every file over 4 MB at -O0 and the rest at -O1, so that file no
-# longer takes most of the build. Mixed -O levels cannot share the precompiled header,
-# so every file includes it as a plain header.
-opt="'VK_PCH_I_FAST=-include \$(VK_PCH_H)' 'OPT_FAST=\$(if \$(shell find \$< -size +4M),-O0,-O1)' OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# longer takes most of the build. The precompiled header is made at -O1, so only the
+# files at -O1 take it and a file at -O0 reads the plain header.
+big="\$(shell find \$< -size +4M)"
+opt="'VK_PCH_I_FAST=-include \$(VK_PCH_H)\$(if ${big},,.fast)' 'OPT_FAST=\$(if ${big},-O0,-O1)' OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Verilator skips the build when no input has changed
 (
   flock 9
+  start=$(date +%s)
   verilator --binary --timing --assert -j "${LB_JOBS:-2}" --no-sched-zero-delay \
     --output-split 20000 --output-split-cfuncs 20000 --output-groups 0 -MAKEFLAGS "${opt}" \
     --coverage-line --coverage-expr --coverage-user dv/coverage.vlt "$root/dv/lb_coverage_exit.cpp" \
@@ -38,6 +40,7 @@ opt="'VK_PCH_I_FAST=-include \$(VK_PCH_H)' 'OPT_FAST=\$(if \$(shell find \$< -si
     +incdir+dv/tests +incdir+dv/tests/cases "${defines[@]}" \
     -y rtl -f rtl/lb_field.f -f dv/cut/lb_tb_cut.f -f dv/tb/lb_tb.f \
     rtl/lb_lint.vlt > "$build/build.log" 2>&1 || { tail -40 "$build/build.log"; echo FAIL; exit 1; }
+  echo "build $variant: $(($(date +%s) - start)) s"
 ) 9> "$build.lock"
 
 # The wall-clock time goes before a repeat of the result, so the last line is still PASS or

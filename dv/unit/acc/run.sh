@@ -3,7 +3,6 @@
 set -u -o pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-unit=$root/dv/unit/acc
 build=${LB_BUILD_DIR:-$root/build/cmpacc/acc}
 mkdir -p "$build"
 
@@ -23,13 +22,15 @@ if command -v ccache >/dev/null; then
   export OBJCACHE=${OBJCACHE:-ccache}
   export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
 fi
-timeout 600 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+# Verilator reads the sources by their paths from the repository root, so that the C++
+# it generates is the same in every copy of the tree and ccache can reuse it.
+(cd "$root" && timeout 600 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
   -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-  --coverage-line --coverage-expr --coverage-user "$root/dv/coverage.vlt" \
+  --coverage-line --coverage-expr --coverage-user dv/coverage.vlt \
   -Mdir "$build/obj" --top-module lb_acc_tb \
-  "$root/rtl/lb_pkg.sv" "$root/rtl/lb_const_pkg.sv" "$root/rtl/lb_acc.sv" \
-  "$root/dv/unit/lb_reg_model_pkg.sv" "$unit/lb_acc_bench.sv" "$unit/lb_acc_tb.sv" \
-  >"$build/verilator_build.log" 2>&1 \
+  rtl/lb_pkg.sv rtl/lb_const_pkg.sv rtl/lb_acc.sv \
+  dv/unit/lb_reg_model_pkg.sv dv/unit/acc/lb_acc_bench.sv dv/unit/acc/lb_acc_tb.sv \
+  >"$build/verilator_build.log" 2>&1) \
   || fail "Verilator build failed, see $build/verilator_build.log"
 timeout 60 "$build/obj/Vlb_acc_tb" +verilator+quiet | tee "$build/sim.log"
 status=$?

@@ -15,20 +15,22 @@ fail() {
 command -v verilator >/dev/null || fail "verilator not found"
 
 # The project waivers cover the shared packages and the assertion resets
-verilator --binary --timing --assert -Wall --timescale 1ns/1ps \
+# Verilator reads the sources by their paths from the repository root, so that the C++
+# it generates is the same in every copy of the tree and ccache can reuse it.
+(cd "$root" && verilator --binary --timing --assert -Wall --timescale 1ns/1ps \
   -j 2 --build-jobs 2 -Mdir "$build/obj" --top-module lb_decomp_tb -o sim \
-  --coverage-line --coverage-expr --coverage-user "$root/dv/coverage.vlt" \
-  "$root/rtl/lb_lint.vlt" \
-  "$root/rtl/lb_pkg.sv" \
-  "$root/rtl/lb_const_pkg.sv" \
-  "$root/rtl/lb_occ.sv" \
-  "$root/rtl/lb_decomp.sv" \
-  "$root/rtl/lb_hold.sv" \
-  "$root/rtl/lb_cmp.sv" \
-  "$root/rtl/lb_compact.sv" \
-  "$here/lb_decomp_model_pkg.sv" \
-  "$here/lb_decomp_env.sv" \
-  "$here/lb_decomp_tb.sv" >"$build/build.log" 2>&1 || {
+  --coverage-line --coverage-expr --coverage-user dv/coverage.vlt \
+  rtl/lb_lint.vlt \
+  rtl/lb_pkg.sv \
+  rtl/lb_const_pkg.sv \
+  rtl/lb_occ.sv \
+  rtl/lb_decomp.sv \
+  rtl/lb_hold.sv \
+  rtl/lb_cmp.sv \
+  rtl/lb_compact.sv \
+  dv/unit/decomp/lb_decomp_model_pkg.sv \
+  dv/unit/decomp/lb_decomp_env.sv \
+  dv/unit/decomp/lb_decomp_tb.sv >"$build/build.log" 2>&1) || {
   tail -40 "$build/build.log"
   fail "build failed"
 }

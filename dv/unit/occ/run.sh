@@ -13,22 +13,24 @@ if command -v ccache >/dev/null; then
   export CCACHE_DIR="${CCACHE_DIR:-${build}/ccache}"
 fi
 
-if ! verilator --binary --timing --assert -Wall -Wno-fatal -O2 -j 2 \
+# Verilator reads the sources by their paths from the repository root, so that the C++
+# it generates is the same in every copy of the tree and ccache can reuse it.
+if ! (cd "${root}" && verilator --binary --timing --assert -Wall -Wno-fatal -O2 -j 2 \
   --top-module lb_tb_occ --Mdir "${build}/obj" -o lb_tb_occ \
-  --coverage-line --coverage-expr --coverage-user "${root}/dv/coverage.vlt" \
-  "${root}/rtl/lb_pkg.sv" \
-  "${root}/rtl/lb_occ.sv" \
-  "${here}/lb_tb_occ_model_pkg.sv" \
-  "${here}/lb_tb_occ.sv" >"${build}/build.log" 2>&1; then
+  --coverage-line --coverage-expr --coverage-user dv/coverage.vlt \
+  rtl/lb_pkg.sv \
+  rtl/lb_occ.sv \
+  dv/unit/occ/lb_tb_occ_model_pkg.sv \
+  dv/unit/occ/lb_tb_occ.sv >"${build}/build.log" 2>&1); then
   tail -n 40 "${build}/build.log"
   echo "FAIL"
   exit 1
 fi
 
 # Verilator's own report lines start with "- " and would follow the verdict
-timeout 60 "${build}/obj/lb_tb_occ" +verilator+quiet "$@" | grep -v '^- ' | tee "${build}/run.log"
+timeout 60 "${build}/obj/lb_tb_occ" +verilator+quiet "$@" | grep -v '^- ' | tee "${build}/sim.log"
 status=${PIPESTATUS[0]}
-if [[ ${status} -ne 0 ]] || [[ "$(tail -n 1 "${build}/run.log")" != "PASS" ]]; then
-  [[ "$(tail -n 1 "${build}/run.log")" == "FAIL" ]] || echo "FAIL"
+if [[ ${status} -ne 0 ]] || [[ "$(tail -n 1 "${build}/sim.log")" != "PASS" ]]; then
+  [[ "$(tail -n 1 "${build}/sim.log")" == "FAIL" ]] || echo "FAIL"
   exit 1
 fi

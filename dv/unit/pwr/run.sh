@@ -9,13 +9,15 @@ seeds="${SEEDS:-1 2 3}"
 mkdir -p "$build" "$out"
 
 result=PASS
-if ! verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+# Verilator reads the sources by their paths from the repository root, so that the C++
+# it generates is the same in every copy of the tree and ccache can reuse it.
+if ! (cd "$root" && verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --top-module lb_pwr_tb -Mdir "$build/obj" -o lb_pwr_tb \
-  -CFLAGS -O1 --coverage-line --coverage-expr --coverage-user "$root/dv/coverage.vlt" \
-  "$root/rtl/lb_pkg.sv" \
-  "$root/rtl/lb_sync.sv" \
-  "$root/rtl/lb_pwr.sv" \
-  "$root/dv/unit/pwr/lb_pwr_tb.sv" >"$build/build.log" 2>&1; then
+  -CFLAGS -O1 --coverage-line --coverage-expr --coverage-user dv/coverage.vlt \
+  rtl/lb_pkg.sv \
+  rtl/lb_sync.sv \
+  rtl/lb_pwr.sv \
+  dv/unit/pwr/lb_pwr_tb.sv >"$build/build.log" 2>&1); then
   tail -n 30 "$build/build.log"
   echo FAIL
   exit 1

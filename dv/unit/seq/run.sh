@@ -15,19 +15,21 @@ fail() {
 command -v verilator >/dev/null || fail "verilator not found"
 
 # The project waivers cover the shared packages and the assertion resets
-verilator --binary --timing --assert -Wall --timescale 1ns/1ps \
+# Verilator reads the sources by their paths from the repository root, so that the C++
+# it generates is the same in every copy of the tree and ccache can reuse it.
+(cd "$root" && verilator --binary --timing --assert -Wall --timescale 1ns/1ps \
   -j 2 --build-jobs 2 -Mdir "$build/obj" --top-module tb_lb_seq -o sim \
-  --coverage-line --coverage-expr --coverage-user "$root/dv/coverage.vlt" \
-  -I"$root/rtl" \
-  "$root/rtl/lb_lint.vlt" \
-  "$root/rtl/lb_pkg.sv" \
-  "$root/rtl/lb_seq_timer.sv" \
-  "$root/rtl/lb_seq_check.sv" \
-  "$root/rtl/lb_seq_sched.sv" \
-  "$root/rtl/lb_seq.sv" \
-  "$here/lb_seq_model_pkg.sv" \
-  "$here/lb_seq_env.sv" \
-  "$here/tb_lb_seq.sv" >"$build/build.log" 2>&1 || {
+  --coverage-line --coverage-expr --coverage-user dv/coverage.vlt \
+  -Irtl \
+  rtl/lb_lint.vlt \
+  rtl/lb_pkg.sv \
+  rtl/lb_seq_timer.sv \
+  rtl/lb_seq_check.sv \
+  rtl/lb_seq_sched.sv \
+  rtl/lb_seq.sv \
+  dv/unit/seq/lb_seq_model_pkg.sv \
+  dv/unit/seq/lb_seq_env.sv \
+  dv/unit/seq/tb_lb_seq.sv >"$build/build.log" 2>&1) || {
   tail -40 "$build/build.log"
   fail "build failed"
 }
