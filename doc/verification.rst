@@ -1128,12 +1128,14 @@ Every Verilator testbench of ``make test`` is built with line, expression and
 user coverage (``--coverage-line --coverage-expr --coverage-user``), and
 ``dv/coverage.vlt`` turns line and expression coverage off for every file under
 ``dv/``. The points therefore come from ``rtl/`` only, and the CUT model and the
-testbench code run without counters. Each test writes its own
-``coverage.dat`` into its folder under ``build/tests/``, and a test that is
-started again first loses its old file.
+testbench code run without counters. Each test writes its data into its own
+folder under ``build/tests/``, as ``coverage.dat`` or, when the test runs
+several simulations, as one ``coverage*.dat`` file for each (``pwr`` writes
+``coverage_seed1.dat`` to ``coverage_seed3.dat``). A test that is started
+again first loses its old files.
 
 ``make coverage`` merges the files of every test in ``dv/tests.list`` with
-``verilator_coverage`` and fails if one is missing, so it reads the last
+``verilator_coverage`` and fails if a test has none, so it reads the last
 ``make test`` and must follow a full run. A line counts once however many
 instances hold it, and it is hit when any instance executed it in any test.
 Branches are the arms of ``if`` and ``case`` statements, the empty ``else`` of
@@ -1292,21 +1294,43 @@ two cores.
 build. The field testbench is built in four variants (plain, POST at reset
 release, one-cell chains and a refused POST program) and the manufacturing
 testbench in two, because each variant sets a configuration parameter of the
-block. The runner runs one test per core and starts the first test of each
-shared testbench ahead of the others, so that their builds overlap.
+block. ``tap`` and ``tap_meta`` share the build of the JTAG unit testbench. The
+runner runs one test per core and starts the first test of each shared
+testbench ahead of the others, so that their builds overlap. The run scripts of
+the top-level testbenches print the time of each build (``build field: 551 s``)
+in the test log.
 
 The C++ of a top-level testbench is split into files of about 20,000
 statements (``--output-split``, ``--output-split-cfuncs``) and compiled one
 file per compiler (``--output-groups 0``), which also lets ccache reuse every
-unchanged file. The test program of the field testbench is one coroutine of
-about 14 MB, which cannot be split. Every file over 4 MB is compiled at ``-O0``
-and every other file at ``-O1``.
+unchanged file. Two variants that differ only in a few constants (plain and
+one-cell chains, or POST and refused POST) differ in five or six of the 62
+compiled files, so the second of each pair takes most of its objects from
+ccache. The test program of the field testbench is one coroutine of about
+15 MB, because Verilator inlines every task of the test program into the
+``initial`` block that calls it, and it cannot be split. Every file over 4 MB
+is compiled at ``-O0`` and every other file at ``-O1``. The precompiled header
+is made at ``-O1``, so only the files at ``-O1`` include it and the large file
+parses the plain header.
 
-The table gives the final run of ``.ci/run``, from a fresh clone with an empty
+The unit testbenches are verilated from the repository root with relative
+paths. Verilator writes the source paths into the C++ it generates, so this
+keeps the C++ the same in every copy of the tree. ``make mutants`` first runs
+each catching test on an unmutated copy, and those builds then come from the
+ccache that ``make test`` filled. A mutant itself changes the generated C++ of
+most files, so its own build gets little from ccache (5 hits in 45 compiles
+when two ``acc`` mutants were built one after the other in the same folder).
+``make mutants`` runs one mutant per core, because Verilator's own pass, the
+link, the lint and the simulation of a mutant run on one core and would
+otherwise leave the second core idle while its compilers wait.
+
+The table gives the last run of ``.ci/run``, from a fresh clone with an empty
 HOME, pinned to two cores of the 8-core build machine with ``taskset``, so that
 ``nproc`` and the runners saw two. The other cores ran formal and documentation
 work at a load average of 3 to 7. The run installed ``ccache``, which the
-machine lacked, and ended with 92 passed and 0 failed in 3,656 s.
+machine lacked, and ended with 92 passed and 0 failed in 3,656 s. It was made
+before the build changes described above, and ``.ci/run`` has not been run on
+two cores since.
 
 .. list-table::
    :header-rows: 1
@@ -1342,6 +1366,81 @@ and ``cut``) take several minutes each, builds included, and every mutant
 builds and runs its unit test again, most of it in the Verilator build (about
 50 s for ``acc``, with or without coverage).
 
+The build changes were measured on the shared 8-core machine with
+``LB_JOBS=3`` and an empty ccache, before and after, while other work kept the
+load average between 12 and 34. At that load a wall-clock time varies by tens
+of percent between runs, so the table also gives CPU time (user and system,
+from ``/usr/bin/time``). The two header settings were also compared on one
+verilated field testbench, built both ways at the same time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 20 20 24
+
+   * - step
+     - before
+     - after
+     - measured by
+   * - ``make test``, wall clock
+     - 2,443 s, 59 passed (load 12 to 28)
+     - 2,180 s, 58 passed (load 15 to 31)
+     - ``LB_JOBS=3 /usr/bin/time -v make test``
+   * - ``make test``, CPU time
+     - 5,079 s
+     - 4,938 s
+     - the same
+   * - plain field testbench, C++ build from an empty ccache, CPU time
+     - 414 s
+     - 342 s
+     - ``make -j 2`` in the Verilator output, load 25
+   * - one-cell-chain testbench after it (57 of 62 compiles from ccache), CPU time
+     - 124 s
+     - 114 s
+     - the same
+   * - ``tap_meta``
+     - 39 s, a build of its own
+     - 18 s, the build of ``tap``
+     - the ``make test`` logs
+   * - catching tests on the unmutated copy in ``make mutants`` (``acc``, ``tap``,
+       ``decomp``, ``seq``, ``stim``, ``occ``, ``pwr``)
+     - 186, 223, 118, 110, 91, 41 and 17 s, each built cold (their times in ``make test``)
+     - 72, 56, 15, 12, 12, 8 and 3 s, built from ccache
+     - ``LB_JOBS=3 make mutants``
+   * - ``make mutants``
+     - 1,415 s on two cores at load 3 to 7 (the run above), not repeated here
+     - 2,130 s and 3,229 s of CPU at load 28 to 34, 28 passed, 0 failed
+     - ``LB_JOBS=3 /usr/bin/time -v make mutants``
+
+The before column of the unmutated copy gives the times of the same tests in
+``make test``, because the copy lay at another path and its C++ named the
+sources by that path, so no build of it could come from ccache. In the run
+after the changes ``netlist_sig_default`` timed out at its limit of
+900 s. It was the first test to need the plain field testbench, so it carried
+the CUT synthesis, that build (551 s at a load of 26) and the kyupy check in
+turn. Run again alone, with the builds in place, it passed in 122 s. Its
+limit is now 1,500 s, like that of ``post_retry``.
+
+In that run of ``make mutants`` the nine ``acc`` mutants took 81 to 217 s each
+and the other test runs 22 to 166 s. The eqy proofs of m30 and m32 on
+``lb_tap`` took 1,282 and 1,271 s, and the run ended with them. Every mutant
+already runs against the smallest testbench that holds its module. The other
+testbenches that hold ``lb_acc``, ``lb_hold`` or ``lb_occ`` (``tap`` and
+``decomp``) took longer in ``make test``, so the test column of the mutant
+table is unchanged.
+
+The CPU time of ``make test`` fell by 141 s (3%), part of which is the kyupy
+check that the time-out cut short, so the gain is small and well short of the
+aims. Most of that time goes to work that no build option removes: six builds
+of the top-level testbenches, each with a test program coroutine that takes
+about 70 s of CPU at ``-O0`` alone, the Icarus run of ``cut`` (423 s at a load
+of 25), the synthesis and kyupy checks of the netlist tests, and the long
+simulations (``post_default``, ``post_retry``, ``timing_range`` and ``regacc``
+run for several minutes each). Sharing one build among the variants would need
+the testbench to take the POST program and the chain lengths at run time
+instead of as configuration parameters. A smaller coroutine would need the
+test tasks in a class, because Verilator 5.052 keeps a module task out of line
+(``-fno-inline-funcs``) only when it touches no module variable.
+
 Earlier measurements of single steps:
 
 .. list-table::
@@ -1354,6 +1453,12 @@ Earlier measurements of single steps:
    * - the test program coroutine of the field testbench alone, ``-O0``
      - 90 s
      - one compiler, load 13
+   * - the same, in a later tree (15 MB of C++)
+     - 73 s of CPU, 1.9 GB of memory
+     - one compiler, load 16
+   * - the precompiled header of the field testbench, parsed as a plain header
+     - 2.3 s of CPU for each file that includes it
+     - one compiler, load 16
    * - the same at ``-O1``
      - over 10 min, stopped
      - one compiler, load 25
