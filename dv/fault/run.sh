@@ -1,8 +1,11 @@
 #!/usr/bin/env bash
 # Fault grading of the CUT netlist on logged RTL patterns: run.sh ci|weighted|uniform|hold|full
+# [plusargs], where the plusargs (such as the test runner's coverage file) go to every RTL run
 set -euo pipefail
 
-mode=${1:?usage: run.sh ci|weighted|uniform|hold|full}
+mode=${1:?usage: run.sh ci|weighted|uniform|hold|full [plusargs]}
+shift
+plusargs=("$@")
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 python=${PYTHON:-$root/build/venv/bin/python}
@@ -31,6 +34,7 @@ log() {
   fi
   rm -f "$out/$name.patterns"
   dv/tb/run.sh netlist_run +netlist=default +pattern_log="$out/$name.patterns" "$@" \
+    ${plusargs[@]+"${plusargs[@]}"} \
     > "$out/$name.out" 2>&1 || { tail -20 "$out/$name.out"; echo FAIL; exit 1; }
 }
 
@@ -54,21 +58,25 @@ case "$mode" in
     weighted_log
     log uniform +weights=uniform +hold=off
     grade "$out/weighted.patterns" --against "$out/uniform.patterns" --model stuck \
-      --sample "$sample" --jobs "$jobs"
+      --sample "$sample" --prove --jobs "$jobs"
     ;;
   hold)
     weighted_log
     log hold_off +hold=off
     grade "$out/hold_off.patterns" --against "$out/weighted.patterns" --model stuck \
-      --sample "$sample" --jobs "$jobs"
+      --sample "$sample" --prove --jobs "$jobs"
     ;;
+  # The proofs of the POST log hold for the other two logs, which observe the same chains
   full)
     weighted_log
+    grade "$out/weighted.patterns" --model stuck transition --sample 0 --prove --jobs "$jobs" \
+      --write-proofs "$out/full.proofs"
     KEEP_LOGS=1 log uniform +weights=uniform +hold=off
     KEEP_LOGS=1 log hold_off +hold=off
-    grade "$out/weighted.patterns" --model stuck transition --sample 0 --prove --jobs "$jobs"
-    grade "$out/uniform.patterns" --model stuck --sample 0 --jobs "$jobs"
-    grade "$out/hold_off.patterns" --model stuck --sample 0 --jobs "$jobs"
+    grade "$out/uniform.patterns" --model stuck --sample 0 --proofs "$out/full.proofs" \
+      --jobs "$jobs"
+    grade "$out/hold_off.patterns" --model stuck --sample 0 --proofs "$out/full.proofs" \
+      --jobs "$jobs"
     ;;
   *)
     echo "unknown mode $mode"
