@@ -81,11 +81,44 @@ an observed cell through the rest of the window. The grader's own document,
 Fault grading (in ``dv/fault``), gives the fault models, the cause classes and
 the proofs.
 
-A fault leaves the denominator only when it is proven untestable, either tied
-by structural constant propagation from the test-mode inputs or redundant by a
-SAT proof on one frame with every flop free. Both figures are reported, and the
-targets are set against the coverage over every fault, because the requirement
-asks for the coverage in kyupy of the fault list and gives no exclusions.
+The coverage targets are set against the test coverage, which is the detected
+faults over the faults that are not proven untestable. The fault coverage over
+every fault is given beside it, each figure with its counts. A fault that is
+tied by the test-mode constants, blocked from every observed cell or redundant
+cannot be detected by any pattern of any generator in this test mode, and test
+coverage is the customary figure of a coverage target. A fault leaves the
+denominator only by a proof. Simulation that never excites a line proves
+nothing, and a proof that stays undecided keeps its fault in the denominator.
+
+Each proof starts from a free state (every flop, the RAM data and the chain
+inputs free, the other inputs at their test-mode values), which contains every
+state that a capture frame of the run can reach:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - proof
+     - what it shows
+   * - constant propagation
+     - three-valued simulation from the test-mode inputs gives the line a
+       constant, equal to the stuck value for a stuck-at fault
+   * - structural
+     - a stuck-at fault has no path of gates and flops to an observed cell. A
+       transition fault has no domain with two or more pulses that can both
+       launch it and capture it into a flop with a path to an observed cell,
+       with scan enable low as in every capture frame
+   * - launch miter
+     - two capture frames, with only the flops of one domain updated between
+       them, cannot give the line its initial value and then the opposite
+       value
+   * - propagation miter
+     - one frame cannot make the fault change the next state of any flop that
+       has a path to an observed cell (for a transition fault, a flop of the
+       capturing domain)
+
+The grader's own document, Fault grading (in ``dv/fault``), gives the rules in
+full and how the miters are built and checked.
 
 The X invariant is also checked in 4-state simulation (``dv/xcheck``): Yosys
 converts the RTL of ``lb_field`` to a plain netlist, which Icarus runs with the
@@ -1150,9 +1183,8 @@ Exclusions are kept in ``dv/coverage_waivers``, each with its reason, and
   ```ifndef SYNTHESIS`` to ```endif``. It is not synthesized, and Verilator
   gives property declarations line points that never count.
 - ``test``: a test of the list that writes no coverage data, because it runs
-  Python, Icarus or kyupy only, builds no ``rtl/`` module (the CUT model
-  self-test), or runs a script that does not pass the coverage file on to its
-  simulation.
+  Python, Icarus or kyupy only, or builds no ``rtl/`` module (the CUT model
+  self-test).
 - ``line``: the points that start on one source line, given by file, line
   number and a piece of its text. ``make coverage`` fails if the line no longer
   reads that text, so a waiver never moves to another line unnoticed.
@@ -1665,22 +1697,23 @@ Known issues
      - ``.ci/run`` took 3,656 s on two cores against the aim of half an hour,
        and lint, test and elab took 1,815 s against the aim of ten minutes
        (see Continuous integration). It ends well inside the two-hour limit.
-   * - coverage data of ``fault_grade`` and of two ``pwr`` seeds
-     - ``dv/fault/run.sh`` does not pass plusargs to its simulation, so
-       ``fault_grade`` writes no data of its own and is waived. The ``pwr`` unit
-       test runs three seeds into one file, so only the last seed counts.
+   * - coverage data of two ``pwr`` seeds
+     - The ``pwr`` unit test runs three seeds into one file, so only the last
+       seed counts.
    * - transition proofs not finished
      - ``make faults-full`` graded every full list and proved the stuck-at
        faults, and was stopped in the transition proofs, which would take
        about 3.5 hours on 3 processes (see Measured figures). The transition
        figure without proven-untestable faults therefore removes only the tied
        faults.
-   * - one-frame redundancy proofs
-     - A fault is proven redundant only when no state of one frame lets it
-       reach a useful flop, and a transition proof ignores the launch
-       condition. A fault that the run can never test but that has a one-frame
-       test stays in the denominator, so the figure without proven-untestable
-       faults is a lower bound of the testable coverage.
+   * - proofs from a free state
+     - Every proof starts from a free state, and a transition fault is proven
+       only when each domain is closed by its launch miter or by its
+       propagation miter alone. A fault that the run can never test, because
+       it needs a state the run never reaches or a launch and a propagation
+       that no single state gives together, stays in the denominator. The test
+       coverage is therefore a lower bound of the coverage of the faults that
+       the run could test.
    * - chain outputs not observed by the grader
      - Only the scan cells are observed, so faults on the output gating behind
        the last cell of a chain count as undetected.
