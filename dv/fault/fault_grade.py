@@ -600,17 +600,15 @@ class Miters:
         self.stack = np.zeros(net.size + 3 * len(net.code), dtype=np.int64)
         self.first = np.zeros(net.size, dtype=np.int64)
         self.second = np.zeros(net.size, dtype=np.int64)
-        self.site = None
         self.cone = None
         self.frames = {}
 
-    def start(self, site):
+    def start(self):
         """Drop the solvers of the previous line."""
         if self.cone is not None:
             self.cone[0].delete()
         for solver, _, _ in self.frames.values():
             solver.delete()
-        self.site = site
         self.cone = None
         self.frames = {}
 
@@ -924,23 +922,6 @@ def fault_cone(site, out, in0, in1, in2, fanout_start, fanout_ops, target, seen,
     return kept[:used][::-1].copy(), reached[:targets].copy()
 
 
-def tseitin(code, o, a, b, s):
-    if code == BUF:
-        return [[-o, a], [o, -a]]
-    if code == INV:
-        return [[o, a], [-o, -a]]
-    if code in (AND, NAND):
-        y = o if code == AND else -o
-        return [[-y, a], [-y, b], [y, -a, -b]]
-    if code in (OR, NOR):
-        y = o if code == OR else -o
-        return [[y, -a], [y, -b], [-y, a, b]]
-    if code in (XOR, XNOR):
-        y = o if code == XOR else -o
-        return [[-y, a, b], [-y, -a, -b], [y, -a, b], [y, a, -b]]
-    return [[-s, -b, o], [-s, b, -o], [s, -a, o], [s, a, -o], [-a, -b, o], [a, b, -o]]
-
-
 def fault_lists(circuit, injectable):
     """Collapsed stuck-at faults (line, value) and transition faults (line, rising)."""
     dropped = set()
@@ -1034,7 +1015,7 @@ def prove_slice(groups):
     miters = CONTEXT["miters"]
     results = []
     for site, faults in groups:
-        miters.start(site)
+        miters.start()
         for index, value, domains, witnessed, shared in faults:
             if kind == "stuck":
                 verdict = miters.propagation(site, value, "all", False, budget)
@@ -1043,7 +1024,7 @@ def prove_slice(groups):
                 verdict, method = miters.transition(site, value, domains, witnessed, shared,
                                                     budget)
             results.append((index, verdict, method if verdict else None))
-    miters.start(None)
+    miters.start()
     return results
 
 
