@@ -120,6 +120,40 @@ state that a capture frame of the run can reach:
 The grader's own document, Fault grading (in ``dv/fault``), gives the rules in
 full and how the miters are built and checked.
 
+Before adding a capture pulse count per interval to the program, we measured
+whether intervals with a single pulse per domain would raise the stuck-at
+figure. The loads of a run do not depend on its pulse counts, so the grader
+(``--pulses``) can grade the logged POST patterns under another capture. We
+graded 4,000 sampled faults of each list (seed 7) with 4 core and 4 half pulses
+in every interval, with 1 and 1 in every interval, and with 4 and 4 in the even
+intervals and 1 and 1 in the odd ones:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - pulses per interval
+     - stuck-at test coverage
+     - transition test coverage
+   * - 4 and 4 in every interval
+     - 92.42% (3,535 of 3,825)
+     - 68.32% (2,228 of 3,261)
+   * - 1 and 1 in every interval
+     - 91.14% (3,486 of 3,825)
+     - no pulse pairs
+   * - 4 and 4, then 1 and 1, alternating
+     - 93.18% (3,564 of 3,825)
+     - 65.29% (2,129 of 3,261)
+
+Against 4 and 4 in every interval, single pulses everywhere lose 1.28 points
+of stuck-at test coverage (95% interval of the paired difference −1.89 to
+−0.67). The alternating program gains 0.76 points of stuck-at test coverage
+(+0.37 to +1.14, 43 faults gained and 14 lost), but loses 3.04 points of
+transition test coverage (−3.63 to −2.45, 99 faults lost), because half of the
+patterns then have no pulse pair. The transition figure is not kept, so no
+per-interval pulse count was built. The grades were run as in the grader's
+document (one process each, on the POST log of ``make faults-full``).
+
 The X invariant is also checked in 4-state simulation (``dv/xcheck``): Yosys
 converts the RTL of ``lb_field`` to a plain netlist, which Icarus runs with the
 CUT model for a run of 4 core and 4 half pulses, asserting that the MISR never
@@ -1421,72 +1455,90 @@ Measured figures
      - 0.38 (POST weights), 0.46 (uniform)
      -
      - ``make toggles``
-   * - stuck-at coverage, 4,096 POST patterns, every fault
-     - 88.17% (322,657 of 365,966)
+   * - stuck-at test coverage, 4,096 POST patterns
+     - 92.33% (322,657 of 349,453)
      - 95%
      - ``make faults-full``
-   * - same without proven-untestable faults (15,574 tied, 936 by SAT)
-     - 92.33% (322,657 of 349,456)
+   * - stuck-at fault coverage, same patterns, every fault
+     - 88.17% (322,657 of 365,966)
      -
      - ``make faults-full``
-   * - transition coverage, same patterns, every consecutive pulse pair, every fault
-     - 55.37% (277,781 of 501,652)
+   * - transition test coverage, same patterns, every consecutive pulse pair
+     - 68.43% (277,781 of 405,945)
      - 85%
      - ``make faults-full``
-   * - same without the tied faults (41,830), SAT proofs not finished
-     - 60.41% (277,781 of 459,822), a lower bound
+   * - transition fault coverage, same patterns, every fault
+     - 55.37% (277,781 of 501,652)
      -
      - ``make faults-full``
-   * - stuck-at coverage, 4,096 uniform patterns without holding, every fault
+   * - stuck-at test coverage, 4,096 uniform patterns without holding
+     - 88.21% (308,239 of 349,453)
+     -
+     - ``make faults-full``
+   * - stuck-at fault coverage, same uniform patterns, every fault
      - 84.23% (308,239 of 365,966)
      -
      - ``make faults-full``
-   * - weighted over uniform stuck-at
-     - +3.94 points (14,418 faults)
+   * - weighted over uniform stuck-at, test coverage
+     - +4.13 points (14,418 faults)
      - at least 5 points
      - ``make faults-full``
-   * - stuck-at coverage, 4,096 POST patterns with holding off, every fault
-     - 88.32% (323,226 of 365,966)
+   * - weighted over uniform stuck-at, fault coverage
+     - +3.94 points
      -
      - ``make faults-full``
-   * - stuck-at cost of holding at d = 12, 4,096 patterns
+   * - stuck-at test coverage, 4,096 POST patterns with holding off
+     - 92.49% (323,226 of 349,453)
+     -
+     - ``make faults-full``
+   * - stuck-at cost of holding at d = 12, test coverage
      - +0.16 points (569 faults)
      - at most 2 points
+     - ``make faults-full``
+   * - stuck-at cost of holding at d = 12, fault coverage
+     - +0.16 points
+     -
      - ``make faults-full``
 
 The coverage figures of ``make faults-full`` are over the full collapsed lists
 (365,966 stuck-at and 501,652 transition faults), so they carry no sampling
-interval. The target is set against the coverage over every fault. The
-weighted-over-uniform figure is the coverage of the POST log minus that of the
-uniform log, and the hold cost is the coverage of the hold-off log minus that
-of the POST log, so a negative cost means that holding detected more faults.
-Both are taken on the same full stuck-at list, so they are exact too.
+interval. The targets are set against the test coverage (section Fault
+grading). The weighted-over-uniform figure is the coverage of the POST log
+minus that of the uniform log, and the hold cost is the coverage of the
+hold-off log minus that of the POST log, so a negative cost means that holding
+detected more faults. Both are taken on the same full stuck-at list and the
+same proofs, so they are exact too.
 
 The full lists were graded with::
 
-  make faults-full JOBS=3
+  KEEP_LOGS=1 make faults-full JOBS=3
 
-on the 8-core machine, shared with two layout runs and other simulations (load
-average 11 to 17). The RTL log of the POST program (``netlist_run``, 845 s) came
-from an earlier start with ``JOBS=2``, which we stopped after 30 minutes
-because the grader printed no progress until the end of a list. It now prints
-the faults graded and detected, and the proofs done, as each chunk finishes.
-On 3 processes the setup took 6 s, the stuck-at simulation 1,477 s, its SAT
-proofs (15,037 miters) 1,162 s and the transition simulation 728 s. The
-transition proofs were then stopped unfinished. The 2,000-fault sample sent 671
-transition faults to the solver, which scales to about 168,000 miters on the
-full list, and a stuck-at miter took 0.23 s on one process of this machine, so
-the transition proofs would need about 3.5 hours on 3 processes.
+on the 8-core machine, shared with layout runs, formal proofs and other
+simulations at a load average of 18 to 28. The three RTL logs were copied from
+a run of the same program on a copy of the tree. On 3 processes the stuck-at
+simulation took 2,737 s and its proofs 434 s, with 14,654 faults sent to the
+miters. The transition simulation took 1,836 s and its proofs 1,498 s, with
+128,064 faults sent to the miters. The whole POST grade, setup and proofs
+included, took 6,521 s.
 
-The uniform and hold-off logs (``netlist_run``, 1,373 s and 1,345 s, run at the
-same time as the POST log) were graded after that run, by hand, with the two
-commands that ``make faults-full`` now ends with (``fault_grade.py`` on each
-log with ``--model stuck --sample 0``), on 3 processes each. They took 797 s
-and 896 s.
+The proofs of the earlier grader took 1,162 s for 15,037 stuck-at miters on 3
+processes at a load average of 11 to 17, and its transition proofs were
+stopped after an estimate of about 3.5 hours. The grader now builds each
+miter from the cone of one line on variables of its own, proves the launch
+before the propagation, and spares the launch miters that random two-frame
+simulation shows to be satisfiable (Fault grading, in ``dv/fault``).
 
-The sampled figures agree with the full lists. Every full-list figure that
-was measured lies inside the 95% interval of the 2,000-fault sample of
-``make faults``:
+The uniform and hold-off logs are graded after the POST log with its proof
+list. That part of the run had not finished when these figures were written, so
+their detected counts above are those of the earlier ``make faults-full`` on
+logs of the same programs, over the denominator of the current proofs. The
+proofs hold for both logs, because they observe the same chains and pulse the
+same domains as the POST log.
+
+The sampled figures agree with the full lists. Every full-list fault coverage
+lies inside the 95% interval of the 2,000-fault sample of ``make faults``,
+which was last run with the earlier proofs, so its test coverage is not
+compared here:
 
 .. list-table::
    :header-rows: 1
@@ -1495,39 +1547,32 @@ was measured lies inside the 95% interval of the 2,000-fault sample of
    * - 4,096 patterns
      - ``make faults`` (2,000-fault sample)
      - ``make faults-full``
-   * - stuck-at, every fault
+   * - stuck-at fault coverage
      - 87.90% (86.4 to 89.3)
      - 88.17%
-   * - stuck-at, without proven-untestable faults
-     - 92.58% (91.3 to 93.7)
-     - 92.33%
-   * - transition, every fault
+   * - transition fault coverage
      - 55.95% (53.8 to 58.1)
      - 55.37%
-   * - transition, without proven-untestable faults
-     - 64.35% (62.1 to 66.6)
-     - not finished (60.41% with the tied faults removed)
-   * - stuck-at, uniform without holding
+   * - stuck-at fault coverage, uniform without holding
      - 84.00% (82.3 to 85.5)
      - 84.23%
-   * - weighted over uniform
+   * - weighted over uniform, fault coverage
      - +3.90 points (+2.7 to +5.1)
      - +3.94 points
-   * - hold cost
+   * - hold cost, fault coverage
      - +0.20 points (−0.56 to +0.96)
-     - +0.16 points (569 faults)
+     - +0.16 points
 
 The ``fault_grade`` test of ``make test`` grades 300 sampled faults of each
-list on the first 64 POST patterns only, so we checked it against the full
-lists graded on its own log, without proofs, after
-``make test TESTS=fault_grade`` (153 s, PASS)::
+list on the first 64 POST patterns only. An earlier check graded the full
+lists on its log without proofs, after ``make test TESTS=fault_grade``::
 
   build/venv/bin/python dv/fault/fault_grade.py \
     build/tests/fault_grade/ci.patterns --model stuck transition --sample 0 --jobs 3
 
-This took 252 s. Both full-list figures lie inside the test's intervals, and so
-do the full-list figures with the tied faults removed, which are lower bounds of
-the figures without proven-untestable faults:
+Both full-list fault coverages lie inside the test's intervals. The test
+coverage of the full lists on this log was not measured with the current
+proofs.
 
 .. list-table::
    :header-rows: 1
@@ -1536,67 +1581,89 @@ the figures without proven-untestable faults:
    * - 64 POST patterns
      - ``fault_grade`` (300-fault sample)
      - full list
-   * - stuck-at, every fault
+   * - stuck-at fault coverage
      - 80.00% (75.1 to 84.1)
      - 78.98% (289,024 of 365,966)
-   * - stuck-at, without proven-untestable faults
+   * - stuck-at test coverage
      - 83.33% (78.6 to 87.2)
-     - 82.49% (tied only, 289,024 of 350,392)
-   * - transition, every fault
+     - not measured
+   * - transition fault coverage
      - 28.00% (23.2 to 33.3)
      - 31.42% (157,607 of 501,652)
-   * - transition, without proven-untestable faults
-     - 32.68% (27.2 to 38.6)
-     - 34.28% (tied only, 157,607 of 459,822)
+   * - transition test coverage
+     - 34.43% (28.8 to 40.6)
+     - not measured
+
+``make test TESTS=fault_grade`` took 182 s with ``LB_JOBS=2`` and passed, and
+its RTL run wrote its own coverage data.
 
 The undetected faults of the 4,096 POST patterns split as follows (full lists,
-``make faults-full``):
+``make faults-full``). The classes say why simulation missed a fault, and the
+proof columns how many of them are proven untestable:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 15 30
+   :widths: 28 12 24 12 24
 
    * - class
      - stuck-at
+     - proven
      - transition
-     - proven untestable
+     - proven
    * - tied by test-mode constants
      - 15,574
+     - all, by constant propagation
      - 41,830
      - all, by constant propagation
    * - no structural path to an observed cell
      - 383
+     - all, structural
      - 428
-     - stuck-at all by SAT, transition not finished
+     - all, structural
    * - cross-domain only
      - 0
+     -
      - 21,196
-     - transition not finished
+     - all, structural
    * - never excited
      - 2,494
+     - none
      - 88,621
-     - stuck-at none, transition not finished
+     - 20,463: 13,173 structural, 7,232 by the launch miter, 58 by the
+       propagation miter
    * - excited but not propagated
      - 24,858
+     - 556 by the propagation miter
      - 71,796
-     - stuck-at 553 by SAT, transition not finished
+     - 11,790: 10,945 structural, 845 by the propagation miter
    * - undetected in all
      - 43,309
+     - 16,513
      - 223,871
-     - stuck-at 16,510, transition 41,830
+     - 95,707
 
-Of the 26,799 undetected stuck-at faults that are neither tied nor proven,
-12,698 showed a one-frame test in simulation (their effect reached a useful flop
-but not an observed cell by the end of the window) and 14,098 have one by SAT,
-so they are random-pattern resistant rather than redundant. Three proofs hit
-the conflict budget and stay in the denominator. For the transition faults only
-the tied ones are proven. In the 2,000-fault sample every cross-domain-only
-fault that went to the solver was proven redundant (76 of 76). If every one of
-the 21,196, and the 428 without a path, were proven too, the figure without
-proven-untestable faults would be 63.39% (277,781 of 438,198). That is a
-projection, not a measurement. The program is the POST program of the testbench:
-generated weight sets, a schedule of 128 patterns per set, 4 core and 4 half
-pulses, density 12 on every chain and chains 20 and 21 masked.
+No stuck-at proof is left undecided. Three miters hit the first budget of
+20,000 conflicts and were proven with the second of 1,000,000. No transition
+proof is left undecided either. Five miters hit the first budget and were
+decided with the second. Of the 26,796 undetected stuck-at faults that are not
+proven, 12,698 showed a one-frame test in simulation (their effect reached a
+useful flop but not an observed cell by the end of the window) and 14,098 have
+one by SAT, so they are random-pattern resistant rather than redundant. Of the
+128,164 undetected transition faults that are not proven, 8,235 showed a
+one-frame test in simulation and 119,929 have both a launch and a propagation
+frame by SAT. The program is the POST program of the testbench: generated
+weight sets, a schedule of 128 patterns per set, 4 core and 4 half pulses,
+density 12 on every chain and chains 20 and 21 masked.
+
+The cross-domain-only faults are proven by the structural rule. Between the two
+pulses of a pair only the flops of the pulsed domain change, so a line outside
+the fanout of those flops (and of the RAM data, the chain inputs and the clock
+lines read as data) keeps its value and launches nothing. At the capture pulse
+only the flops of that domain take the effect, so a line whose fanout reaches
+no such flop with a path to an observed cell cannot be captured. A
+cross-domain-only line fails one of the two in every domain that has a pulse
+pair, so no pattern of any generator detects it under launch-on-capture with
+the stagger.
 
 Layout
 ------
@@ -1669,26 +1736,24 @@ Known issues
 
    * - issue
      - reason
-   * - stuck-at coverage 88.17% against 95%
+   * - stuck-at test coverage 92.33% against 95%
      - Missed after two programs: hand-made weight sets with 2 core and 2 half
-       pulses (87.05% on the sample of ``make faults``), then sets chosen on
-       the netlist by ``make weights`` with 4 and 4 pulses (88.17% on the full
-       list). Of the 43,309 undetected faults, 15,574 are tied by the test-mode
-       constants, 383 have no path to an observed cell, 2,494 were never
-       excited and 24,858 were excited but not propagated. Most of the last two
-       classes sit behind the wide comparators and decoders of the CUT, which
-       keeps them. We reason, without having measured it, that a per-chain
-       weight cannot bias them because one chain carries compare bits of both
-       polarities.
-   * - transition coverage 55.37% against 85%
-     - Missed after the same two programs (52.40% on the sample of ``make
-       faults``, then 55.37% on the full list with every consecutive pulse pair
-       graded). Of the 223,871 undetected faults, 41,830 are tied, 428 have no
-       path, 21,196 are cross-domain only, 88,621 never made a transition and
-       71,796 were launched but not propagated.
-   * - weighted over uniform +3.94 points against 5
-     - Missed after the same two programs (+3.50 on the sample of
-       ``make faults``, then +3.94 points on the full list).
+       pulses, then sets chosen on the netlist by ``make weights`` with 4 and
+       4 pulses (92.33%, 322,657 of 349,453, fault coverage 88.17% of 365,966,
+       ``make faults-full``). Of the 26,796 undetected faults that are not
+       proven untestable, 2,494 were never excited and the rest were excited
+       but not propagated, and every one has a one-frame test by simulation or
+       SAT. Most sit behind the wide comparators and decoders of the CUT. We
+       reason, without having measured it, that a per-chain weight cannot bias
+       them because one chain carries compare bits of both polarities.
+   * - transition test coverage 68.43% against 85%
+     - Missed after the same two programs (68.43%, 277,781 of 405,945, fault
+       coverage 55.37% of 501,652, ``make faults-full``). Of the 128,164
+       undetected faults that are not proven untestable, 68,158 never made a
+       transition and 60,006 were launched but not propagated.
+   * - weighted over uniform +4.13 points against 5
+     - Missed after the same two programs (+4.13 points of test coverage,
+       +3.94 points of fault coverage, ``make faults-full``).
    * - two mutants waived (m05, m19)
      - Each is equivalent only inside ``lb_core``, and a miter of two copies of
        ``lb_core`` did not decide within the time a mutant may take (see
@@ -1700,12 +1765,6 @@ Known issues
    * - coverage data of two ``pwr`` seeds
      - The ``pwr`` unit test runs three seeds into one file, so only the last
        seed counts.
-   * - transition proofs not finished
-     - ``make faults-full`` graded every full list and proved the stuck-at
-       faults, and was stopped in the transition proofs, which would take
-       about 3.5 hours on 3 processes (see Measured figures). The transition
-       figure without proven-untestable faults therefore removes only the tied
-       faults.
    * - proofs from a free state
      - Every proof starts from a free state, and a transition fault is proven
        only when each domain is closed by its launch miter or by its
