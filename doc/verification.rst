@@ -1867,9 +1867,6 @@ Known issues
      - ``.ci/run`` took 3,656 s on two cores against the aim of half an hour,
        and lint, test and elab took 1,815 s against the aim of ten minutes
        (see Continuous integration). It ends well inside the two-hour limit.
-   * - coverage data of two ``pwr`` seeds
-     - The ``pwr`` unit test runs three seeds into one file, so only the last
-       seed counts.
    * - proofs from a free state
      - Every proof starts from a free state, and a transition fault is proven
        only when each domain is closed by its launch miter or by its
