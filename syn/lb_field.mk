@@ -30,6 +30,10 @@ export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 
+# Cells that the sign-off scripts look for
+export CLOCK_GATE_NET   = u_core.u_clk_gate_data.enable_latched
+export RESET_SYNC_CELLS = u_core.u_rst_sync.rst_out_n*
+
 # Stage hooks
 export PRE_FLOORPLAN_TCL                = $(SYN_DIR)/gating_check.tcl
 export PRE_RESIZE_TCL                   = $(SYN_DIR)/gating_check.tcl

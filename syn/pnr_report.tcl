@@ -78,15 +78,33 @@ if { $check_text ne "" } {
   error "check_setup reports: $check_text"
 }
 
-# The synchronized reset is timed after CTS
-set reset_flop [get_cells u_core.u_rst_sync.rst_out_n* -filter "ref_name =~ DFF*"]
-set reset_paths [find_timing_paths -from $reset_flop -path_delay max]
-if { [llength $reset_paths] == 0 } {
-  error "no timed path from the reset synchronizer"
+# The synchronized reset is timed after CTS, in the builds that synchronize
+# their own reset (RESET_SYNC_CELLS)
+if { [info exists ::env(RESET_SYNC_CELLS)] && $::env(RESET_SYNC_CELLS) ne "" } {
+  set reset_flop [get_cells $::env(RESET_SYNC_CELLS) -filter "ref_name =~ DFF*"]
+  set reset_paths [find_timing_paths -from $reset_flop -path_delay max]
+  if { [llength $reset_paths] == 0 } {
+    error "no timed path from the reset synchronizer"
+  }
+}
+
+# Macros, as many as the build places (MACRO_COUNT)
+set macro_count 0
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] getType] eq "BLOCK" } {
+    incr macro_count
+    if { ![$inst isPlaced] } {
+      lappend failures "macro [$inst getName] is not placed"
+    }
+  }
+}
+set expected_macros [expr { [info exists ::env(MACRO_COUNT)] ? $::env(MACRO_COUNT) : 0 }]
+if { $macro_count != $expected_macros } {
+  lappend failures "$macro_count macros placed, $expected_macros expected"
 }
 
 # Slack per corner
-set lines [list "cells $cell_count" [format "area_um2 %.1f" $area]]
+set lines [list "cells $cell_count" [format "area_um2 %.1f" $area] "macros $macro_count"]
 set redirect ">"
 foreach corner $corners {
   foreach {check min_max path_delay} {setup -max max hold -min min} {

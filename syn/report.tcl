@@ -54,10 +54,17 @@ report_checks -path_delay max -corner $setup_corner \
   -from [all_registers -edge_triggered -clock_pins] \
   -to [all_registers -edge_triggered -data_pins] > $internal_file
 
-set gate_enable [get_pins -of_objects [get_nets u_core.u_clk_gate_data.enable_latched] \
-  -filter "direction == input"]
-report_checks -path_delay max -corner $setup_corner -to $gate_enable > $gating_file
-report_checks -path_delay min -corner $hold_corner -to $gate_enable >> $gating_file
+# The clock gate's enable, in the builds that have one (CLOCK_GATE_NET)
+set gated [expr { [info exists ::env(CLOCK_GATE_NET)] && $::env(CLOCK_GATE_NET) ne "" }]
+if { $gated } {
+  set gate_enable [get_pins -of_objects [get_nets $::env(CLOCK_GATE_NET)] \
+    -filter "direction == input"]
+  if { [llength $gate_enable] == 0 } {
+    error "clock gate enable $::env(CLOCK_GATE_NET) not found"
+  }
+  report_checks -path_delay max -corner $setup_corner -to $gate_enable > $gating_file
+  report_checks -path_delay min -corner $hold_corner -to $gate_enable >> $gating_file
+}
 
 # Read them back
 proc read_file { file_name } {
@@ -150,11 +157,11 @@ if {
 
 set setup_paths [lrange [read_paths $setup_file] 0 [expr { $path_count - 1 }]]
 set hold_paths [read_paths $hold_file]
-set gating_paths [read_paths $gating_file]
+set gating_paths [expr { $gated ? [read_paths $gating_file] : {} }]
 # One path per clock group, tck adds its own in the manufacturing build
 set internal_paths [lsort -real -index 2 [read_paths $internal_file]]
 if { [llength $setup_paths] < $path_count || [llength $hold_paths] == 0
-  || [llength $gating_paths] != 2 || [llength $internal_paths] == 0 } {
+  || [llength $gating_paths] != 2 * $gated || [llength $internal_paths] == 0 } {
   error "too few paths in the path reports"
 }
 
@@ -168,8 +175,6 @@ set lines [list \
   "hold_${hold_corner}_worst_slack_ps [read_number $hold worst_slack]" \
   "hold_${hold_corner}_wns_ps [read_number $hold wns]" \
   "hold_${hold_corner}_tns_ps [read_number $hold tns]" \
-  "gating_setup_${setup_corner}_slack_ps [lindex $gating_paths 0 2]" \
-  "gating_hold_${hold_corner}_slack_ps [lindex $gating_paths 1 2]" \
   "unconstrained_endpoints [join $unconstrained { }]" \
   "" \
   "worst flop to flop path at $setup_corner" \
@@ -182,6 +187,11 @@ set lines [list \
 foreach row $setup_paths {
   lassign $row start end slack cells
   lappend lines [format "%-8s %-6s %s -> %s" $slack $cells $start $end]
+}
+if { $gated } {
+  set lines [linsert $lines 8 \
+    "gating_setup_${setup_corner}_slack_ps [lindex $gating_paths 0 2]" \
+    "gating_hold_${hold_corner}_slack_ps [lindex $gating_paths 1 2]"]
 }
 set channel [open $summary_file w]
 puts $channel [join $lines "\n"]
