@@ -617,7 +617,8 @@ record with it at once. Reads of these four registers show the record that the
 collar of memory REC_SEL holds, not the staging record. Entries beyond the
 memory's SR or SIO read as zero and are dropped by the collar. A commit in
 cycle c applies to functional accesses accepted from cycle c + 5 on, and reads
-show it from cycle c + 6. An IO entry that names a column at or above C
+show it from cycle c + 6. A functional access uses one record from its
+acceptance to its answer, the old or the new one, never a mix of both. An IO entry that names a column at or above C
 names nothing, and two valid row entries of the same row use the lower entry.
 
 Because a record write is refused while busy, a commit can never meet a test.
