@@ -505,8 +505,10 @@ Registers
 
 Every register is 32 bits wide. PSTRB must be all ones, and a write with any
 other strobe is refused with PSLVERR. An access to an address not listed is
-refused with PSLVERR. A write to a read-only register is ignored without error.
-PREADY is always high. PPROT is ignored.
+refused with PSLVERR. A write to a read-only register is ignored without error,
+and a read of REC_COMMIT returns zero. PREADY is high except while ``rst_n`` is
+asserted, so every access completes in its first access cycle. PPROT is
+ignored.
 
 .. list-table::
    :header-rows: 1
@@ -601,10 +603,12 @@ Bits not listed read as zero and are ignored on write. Reset values are zero
 except PROG and ELEMENT (the reset program, with MEMORIES selecting every
 memory of the configuration) and CONFIG.
 
-While busy, and in a start cycle, a write to PROG, ELEMENT, REC_VALID,
-REC_ROW01, REC_ROW23, REC_IO or REC_COMMIT, or a CTRL write with START set and
-ABORT clear, is refused with PSLVERR and changes nothing. Writes to CTRL without
-START, to STATUS, LOG_SEL and REC_SEL are taken at any time.
+While busy, a write to PROG, ELEMENT, REC_VALID, REC_ROW01, REC_ROW23,
+REC_IO or REC_COMMIT, or a CTRL write with START set and ABORT clear, is
+refused with PSLVERR and changes nothing. In a start cycle the same holds for
+PROG, ELEMENT and START, while the record registers and REC_COMMIT are taken.
+Writes to CTRL without START, to STATUS, LOG_SEL and REC_SEL are taken at any
+time.
 
 Records over APB
 ~~~~~~~~~~~~~~~~
