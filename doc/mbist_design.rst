@@ -123,13 +123,16 @@ in the same cycle.
    * - ``log_clear``
      - seq to cmp
      - clear the fail log (a start that passes the check)
+   * - ``log_sel``
+     - regs to cmp
+     - the fail log entry shown on ``log_tag`` and ``log_vector``
    * - ``log_count``, ``log_overflow``, ``log_tag``, ``log_vector``
      - cmp to regs
-     - the fail log, every entry
+     - the count, the overflow count and entry ``log_sel``
    * - ``bira_clear``, ``bira_mem``
      - seq to bira
      - start the analysis of memory ``bira_mem`` (its TAKE)
-   * - ``bira_ready``, ``bira_repairable``, ``bira_rec``, ``bira_bad_rows``
+   * - ``bira_fail_seen``, ``bira_repairable``, ``bira_rec``, ``bira_bad_rows``
      - bira to seq
      - the analysis result, final no later than five cycles after the last
        fail of the raw pass reaches the bira

@@ -498,7 +498,8 @@ background, element, operation index, address (word address, or spare word
 index in the spare pass) and fail vector (bit j set where bit j mismatched).
 Entries are kept in the order of the reads. A failing read that finds the log
 full adds one to the overflow count, which stops at 65,535. The log is cleared
-by a start that passes the check.
+by a start that passes the check. An entry at or above the count reads as
+zero.
 
 Registers
 ---------

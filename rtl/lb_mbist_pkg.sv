@@ -252,6 +252,26 @@ package lb_mbist_pkg;
     return most;
   endfunction
 
+  function automatic int unsigned max_spare_rows(input lb_mbist_cfg_t cfg);
+    int unsigned most = 0;
+    for (int m = 0; m < MAX_MEMS; m++) begin
+      if (m < int'(cfg.num_mems) && int'(cfg.mem[m].spare_rows) > most) begin
+        most = int'(cfg.mem[m].spare_rows);
+      end
+    end
+    return most;
+  endfunction
+
+  function automatic int unsigned max_spare_ios(input lb_mbist_cfg_t cfg);
+    int unsigned most = 0;
+    for (int m = 0; m < MAX_MEMS; m++) begin
+      if (m < int'(cfg.num_mems) && int'(cfg.mem[m].spare_ios) > most) begin
+        most = int'(cfg.mem[m].spare_ios);
+      end
+    end
+    return most;
+  endfunction
+
   // March C- on the solid background: up(w0) up(r0,w1) up(r1,w0) down(r0,w1) down(r1,w0) up(r0)
   function automatic logic [APB_DATA_W-1:0] march_element(
       input lb_mbist_order_e order, input int unsigned count, input logic [11:0] ops);
