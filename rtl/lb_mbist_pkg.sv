@@ -109,20 +109,20 @@ package lb_mbist_pkg;
   // ELEMENT register, March view. A pause element has bit 31 set and its cycle
   // count in bits 23:0.
   typedef struct packed {
-    logic                        pause;
-    logic [13:0]                 unused;
-    lb_mbist_op_t [MAX_OPS-1:0]  ops;
-    logic [2:0]                  count;
-    logic [1:0]                  order;
+    logic                       pause;
+    logic [13:0]                unused;
+    lb_mbist_op_t [MAX_OPS-1:0] ops;
+    logic [2:0]                 count;
+    logic [1:0]                 order;
   } lb_mbist_element_t;
 
   // Program registers
   typedef struct packed {
-    logic [ELEMENT_COUNT_W-1:0]               elements;
-    logic [NUM_BACKGROUNDS-1:0]               backgrounds;
-    logic                                     row_fast;
-    logic [MAX_MEMS-1:0]                      memories;
-    logic [MAX_ELEMENTS-1:0][APB_DATA_W-1:0]  element;
+    logic [ELEMENT_COUNT_W-1:0]              elements;
+    logic [NUM_BACKGROUNDS-1:0]              backgrounds;
+    logic                                    row_fast;
+    logic [MAX_MEMS-1:0]                     memories;
+    logic [MAX_ELEMENTS-1:0][APB_DATA_W-1:0] element;
   } lb_mbist_prog_t;
 
   // Configuration check results, lowest code wins
@@ -307,24 +307,24 @@ package lb_mbist_pkg;
   // Default memory set of the reference integration
   function automatic lb_mbist_cfg_t default_cfg();
     lb_mbist_cfg_t cfg;
-    cfg                    = '0;
-    cfg.num_mems           = 4'd3;
-    cfg.post_enable        = 1'b1;
-    cfg.mem[0].addr_bits   = 5'd11;
-    cfg.mem[0].col_bits    = 3'd3;
-    cfg.mem[0].data_bits   = 7'd39;
-    cfg.mem[0].spare_rows  = SPARE_W'(2);
-    cfg.mem[0].spare_ios   = SPARE_W'(0);
-    cfg.mem[1].addr_bits   = 5'd8;
-    cfg.mem[1].col_bits    = 3'd2;
-    cfg.mem[1].data_bits   = 7'd32;
-    cfg.mem[1].spare_rows  = SPARE_W'(2);
-    cfg.mem[1].spare_ios   = SPARE_W'(2);
-    cfg.mem[2].addr_bits   = 5'd6;
-    cfg.mem[2].col_bits    = 3'd1;
-    cfg.mem[2].data_bits   = 7'd21;
-    cfg.mem[2].spare_rows  = SPARE_W'(0);
-    cfg.mem[2].spare_ios   = SPARE_W'(0);
+    cfg                   = '0;
+    cfg.num_mems          = 4'd3;
+    cfg.post_enable       = 1'b1;
+    cfg.mem[0].addr_bits  = 5'd11;
+    cfg.mem[0].col_bits   = 3'd3;
+    cfg.mem[0].data_bits  = 7'd39;
+    cfg.mem[0].spare_rows = SPARE_W'(2);
+    cfg.mem[0].spare_ios  = SPARE_W'(0);
+    cfg.mem[1].addr_bits  = 5'd8;
+    cfg.mem[1].col_bits   = 3'd2;
+    cfg.mem[1].data_bits  = 7'd32;
+    cfg.mem[1].spare_rows = SPARE_W'(2);
+    cfg.mem[1].spare_ios  = SPARE_W'(2);
+    cfg.mem[2].addr_bits  = 5'd6;
+    cfg.mem[2].col_bits   = 3'd1;
+    cfg.mem[2].data_bits  = 7'd21;
+    cfg.mem[2].spare_rows = SPARE_W'(0);
+    cfg.mem[2].spare_ios  = SPARE_W'(0);
     return cfg;
   endfunction
 
