@@ -134,7 +134,8 @@ Functional port
 ---------------
 
 A request is accepted in a cycle in which ``valid`` and ``ready`` are both
-high. A read accepted in cycle c returns its word in cycle c + 3 with
+high, and reaches the RAM wrapper's pins in the next cycle. A read accepted in
+cycle c returns its word in cycle c + 3 with
 ``rvalid`` high (``FN_READ_LAT``), and ``rvalid`` is low in every other cycle.
 A write returns nothing. Requests are served in the order accepted, one a cycle,
 and every accepted read is answered exactly once. Data bits at and above D read
@@ -145,8 +146,9 @@ record is applied to every functional access (section Repair).
 
 * while ``fn_rst_n[m]`` is asserted and in the first cycle after its release,
 * while the memory is taken by a test (section Run),
-* with POST enabled, from the assertion of ``rst_n`` until one cycle after the
-  POST ends, for every memory (section Start).
+* with POST enabled, from the first clock edge after the assertion of
+  ``rst_n`` until one cycle after the POST ends, for every memory (section
+  Start).
 
 A request accepted before ``ready`` falls is completed normally, before any
 test operation reaches the memory. A March test destroys the contents of every
@@ -297,7 +299,8 @@ The run takes
 
 where V is 1 when memory m had a verify pass. The slots of T_m come in this
 order: TAKE, the spare pass, its drain (T_PASS), the raw pass, ANALYSIS, the
-verify pass, its drain (T_PASS) and GIVE.
+verify pass, its drain (T_PASS) and GIVE. The slots of each phase are numbered
+from 0.
 
 .. list-table::
    :header-rows: 1
@@ -480,8 +483,9 @@ and a + 1 aborts the run. No operation is issued in slot a + 1 or later, so the
 last operation reaches its RAM wrapper no later than cycle a + 2. Reads already
 issued are compared as usual. No record or result is written in slot a + 1 or
 later. ``busy`` stays high through cycle a + T_ABORT and falls in cycle a +
-T_ABORT + 1, with DONE and ABORTED set and PASS and FAIL clear. The memory under
-test is given back, and its contents are undefined. Every record is left as it
+T_ABORT + 1, with DONE and ABORTED set and PASS and FAIL clear. A memory taken
+at the abort is given back in slot a + T_PASS + 1, so its ``ready`` is high
+again from cycle a + T_PASS + 3, and its contents are undefined. Every record is left as it
 was or as the run wrote it. An abort while idle does nothing.
 
 A CTRL write with both START and ABORT set is an abort when busy and does
@@ -622,8 +626,11 @@ record with it at once. Reads of these four registers show the record that the
 collar of memory REC_SEL holds, not the staging record. Entries beyond the
 memory's SR or SIO read as zero and are dropped by the collar. A commit in
 cycle c applies to functional accesses accepted from cycle c + 5 on, and reads
-show it from cycle c + 6. A functional access uses one record from its
-acceptance to its answer, the old or the new one, never a mix of both. An IO entry that names a column at or above C
+show it from cycle c + 6. A functional access accepted from cycle c + 1 to c +
+4 uses the old or the new record from its acceptance to its answer, never a mix
+of both. A write to REC_SEL selects the record shown from the next cycle. A row
+entry matches a row only when all its 16 bits are equal, so an entry with bits
+set above the memory's row bits never matches. An IO entry that names a column at or above C
 names nothing, and two valid row entries of the same row use the lower entry.
 
 Because a record write is refused while busy, a commit can never meet a test.
