@@ -10,8 +10,8 @@ PYTHON   := $(VENV)/bin/python
 HOST_PY  ?= python3
 GALOIS   := galois==0.4.12
 
-# Shipped builds, each with its top module and rtl/<build>.f
-BUILDS   := lb_field lb_mfg
+# Shipped builds, each with its top module, rtl/<build>.f and syn/<build>.mk
+BUILDS   := lb_field lb_mfg lb_mbist_top
 
 RTL_SV   := $(sort $(wildcard rtl/*.sv))
 
@@ -56,16 +56,22 @@ filelist-check:
 	done; \
 	exit $$missing
 
-# Yosys reads each whole build and the checker reads its log. Each build has
-# exactly one latch, that of the datapath clock gate.
+# Yosys reads each whole build and the checker reads its log. The logic BIST
+# builds have exactly one latch, that of the datapath clock gate, and the
+# memory BIST has none. Its SRAM macros are read as black boxes.
+ELAB_LATCHES_lb_field     := 1
+ELAB_LATCHES_lb_mfg       := 1
+ELAB_LATCHES_lb_mbist_top := 0
+ELAB_EXTRA_lb_mbist_top   := syn/lb_mbist_macros.sv
+
 elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/$*.log \
-	  -p "read_slang -D SYNTHESIS --top $* -f rtl/$*.f; hierarchy -check -top $*; script syn/elab.ys" \
-	  > /dev/null
-	$(HOST_PY) scripts/check_elab.py $(BUILD)/elab/$*.log $* 1
+	  -p "read_slang -D SYNTHESIS --top $* -f rtl/$*.f $(ELAB_EXTRA_$*); hierarchy -check -top $*; \
+	  script syn/elab.ys" > /dev/null
+	$(HOST_PY) scripts/check_elab.py $(BUILD)/elab/$*.log $* $(ELAB_LATCHES_$*)
 
 # OpenROAD flow on ASAP7, one config and one SDC per build under syn/. make
 # synth maps and times each build before placement, make pnr lays each one out

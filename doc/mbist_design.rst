@@ -136,3 +136,381 @@ in the same cycle.
      - bira to seq
      - the analysis result, final no later than five cycles after the last
        fail of the raw pass reaches the bira
+
+Register file
+-------------
+
+``lb_mbist_regs`` is a zero-wait APB4 slave. It holds the program (PROG and
+the sixteen ELEMENT words), IRQ_EN, LOG_SEL, REC_SEL and the staged record, and
+shows everything else straight from its inputs: the sequencer's status, the
+fail log entry that ``log_sel`` picks in ``lb_mbist_cmp`` and the record that
+``rec_sel`` picks from the collars' responses. It keeps no copy of a status bit.
+A W1C write to DONE or PIN_REFUSED only pulses ``clear_done`` or
+``clear_refused``, and the sequencer clears its own bit.
+
+We decode the address one cycle early. In every cycle ``paddr`` is compared
+with the 36 listed word addresses, and the one-hot result is registered along
+with two summary bits (the address is mapped, and its write is one that a start
+blocks). APB holds ``paddr`` from the setup phase through the access phase, so
+in the access phase the select already names the word, and read data is an
+AND-OR of register bits under a flop. ``prdata`` and ``pslverr`` are still
+valid in the access phase, as APB4 expects. The select flops have no reset,
+because the setup phase of an access in the first cycle after the release of
+``rst_n`` falls in the last cycle of reset. Their value outside an access does not
+matter, because every response and strobe is gated by ``psel``, ``penable``
+and ``rst_n``. ``pready`` follows ``rst_n``, so no transfer completes while the
+controller is in reset.
+
+Writes
+~~~~~~
+
+A write is taken only when its address is mapped, PSTRB is all ones and none
+of the rules below refuses it. A refused write changes nothing, so a CTRL write
+with START refused leaves IRQ_EN as it was.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - write
+     - refused when
+   * - PROG, ELEMENT, REC_VALID, REC_ROW01, REC_ROW23, REC_IO
+     - ``start_blocked``
+   * - CTRL with START set and ABORT clear
+     - ``start_blocked``
+   * - REC_COMMIT
+     - BUSY (``status.busy``)
+   * - CTRL otherwise, STATUS, LOG_SEL, REC_SEL, read-only registers
+     - never
+
+``start_blocked`` is high while the run is busy and in a cycle in which POST or
+the pin start is taken. An APB start is the CTRL write itself, so no other APB
+write can share its start cycle, and the start cycle counts as busy for every
+APB rule without a further term. A commit is refused on BUSY alone because a
+commit in the start cycle of a pin start (or of POST) is taken, and the
+sequencer must put it on the test bus ahead of the run's first operation.
+
+The strobes to the sequencer (``apb_start``, ``apb_abort``, ``clear_done``,
+``clear_refused`` and ``rec_commit``) are combinational from the access phase
+of a taken write. ``apb_start`` depends on ``start_blocked`` in the same
+cycle, so the sequencer must derive ``start_blocked`` without ``apb_start`` to
+avoid a combinational loop. ``apb_abort`` is raised for every taken CTRL write
+with ABORT set, including one with START set, and the sequencer ignores it
+when idle.
+
+Configuration check
+~~~~~~~~~~~~~~~~~~~
+
+``check_err`` is combinational from the program registers. Each of the first
+ELEMENTS elements raises its own flag (COUNT of zero or above 6 and ORDER of 3
+for a March element, CYCLES of zero for a pause), the flags are ORed over the
+table and the lowest code wins. The program cannot change while
+``start_blocked`` is high, so the code that the sequencer reads in a start
+cycle is the one that governs the whole run.
+
+Timing
+~~~~~~
+
+Two paths set the pace at 600 MHz. The read path runs from the select flops
+through the AND-OR of 36 words to ``prdata``, and its slowest inputs are
+``rec_read`` and the fail log view, which arrive through the record and entry
+multiplexers of their own units. The write path starts at ``start_blocked``,
+which the sequencer computes in the same cycle, and fans out as the enable of
+about 500 register flops.
+
+Compare and fail log
+--------------------
+
+``lb_mbist_cmp`` sees every operation in the cycle k in which it enters the
+bus register. Writes are dropped at once. A read goes down a shift register of
+``READ_LAT`` stages with its expected word and tag, and the data stages load
+only when a read moves, so an idle or writing run does not toggle them. In
+cycle k + 4 the stage holding the read selects the response of memory
+``tag.mem`` and registers it, together with the expected word. Both words are
+masked to the pass's width on the way into that register (C bits in the spare
+and raw passes, D bits in verify), so whatever a collar returns above the width
+is never compared. The compare in cycle k + 5 is then just an XOR and an OR
+tree, and its result is registered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - signal
+     - cycle
+     - meaning
+   * - ``fail_valid``
+     - k + 6
+     - the read issued in cycle k had at least one mismatching bit
+   * - ``fail_tag``
+     - k + 6
+     - its tag, unchanged from the operation
+   * - ``fail_vector``
+     - k + 6
+     - bit j set where bit j mismatched, zero above the pass's width
+
+The fail log is filled from these registers, so an entry shows from cycle
+k + 7. It keeps the first 8 failing reads in read order, and every later one
+adds one to the overflow count, which stops at 65,535. ``log_clear`` empties
+the log and zeroes every entry, so an entry at or above ``log_count`` reads as
+zero. A fail in the cycle of ``log_clear`` is dropped, because it belongs to
+the run before the start. ``log_sel`` picks the entry shown on ``log_tag`` and
+``log_vector``, combinationally.
+
+Redundancy analysis
+-------------------
+
+``lb_mbist_bira`` analyses one memory at a time. ``bira_clear`` (the TAKE)
+loads the memory's geometry, empties the bad-row map and starts every
+sub-analyzer on its own allocation order. Fail events of the spare pass mark
+spare row ``addr >> col_bits`` bad. Fail events of the raw pass go down a
+five-stage pipeline, one word a cycle with no stall. Fail events of the verify
+pass are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - cycle
+     - work
+   * - f
+     - the fail event arrives from ``lb_mbist_cmp``. The vector is cut into
+       groups of 8 bits, each group gives its failing-bit count and the
+       positions of its first failing bits, and a prefix scan over the groups
+       counts the failing bits below each group. Counts are thermometer coded
+       and saturate at LIST + 1.
+   * - f + 1
+     - the lowest LIST failing columns are gathered from the groups, and
+       ``word_many`` is set when the word has more than LIST failing columns
+   * - f + 2
+     - every sub-analyzer takes the word (the loop)
+   * - f + 3
+     - the successful sub-analyzers with the fewest spares are found, and the
+       lowest order number among them is picked as a one-hot vector
+   * - f + 4
+     - the picked sub-analyzer's rows and columns are laid out as a record,
+       and ``bira_rec`` and ``bira_repairable`` are registered
+
+The result therefore settles in cycle f + 5 after the last raw fail event f,
+which is the slot REC_SLOT of ANALYSIS in which the sequencer samples it.
+Between fail events the outputs can show a mix of old and new state, and only
+a value that has been quiet for five cycles is meaningful.
+
+Allocation orders
+~~~~~~~~~~~~~~~~~
+
+The orders of every memory are built at elaboration by a constant function,
+which walks the integers below 2\ :sup:`SR + SIO` in increasing order, keeps
+those with SR ones and reads each one from its top bit down as the step
+sequence (1 for a row step). This gives the lexicographic numbering with an IO
+step first. For SR = 2 and SIO = 2 the kept values are 0011, 0101, 0110, 1001,
+1010 and 1100, that is IIRR to RRII. At ``bira_clear`` sub-analyzer n loads
+order n of memory ``bira_mem`` into a step register, whose bit 0 is the next
+step, and the step count SR + SIO. Sub-analyzers at or above the memory's
+order count start as failed and are never picked.
+
+Sub-analyzer
+~~~~~~~~~~~~
+
+``lb_mbist_bira_sub`` holds its used rows in allocation order, its named
+columns in naming order (as column numbers), the remaining steps and a failed
+flag. Because a sub-analyzer names at most IOS columns, the lowest IOS
+uncovered failing columns of a word are always among its lowest LIST = 2 × IOS
+failing columns, and a word with more than LIST failing columns has more
+uncovered columns than any IO run can name. So the loop never looks at the
+fail vector itself. It compares each listed column with the named ones, ranks
+the uncovered ones, and reads the number of IO steps ahead of the next row
+step from the step register. Then:
+
+* a word whose row is used, or whose listed columns are all named (and
+  ``word_many`` clear), changes nothing,
+* a word with u uncovered columns and at least u IO steps ahead names its u
+  lowest uncovered columns,
+* otherwise the IO steps ahead name that many lowest uncovered columns, and
+  the next step must be a row step with a good spare row still free, or the
+  sub-analyzer has failed.
+
+The number of good spare rows is registered from the bad-row map, so a row
+step only compares its used-row count with it. For example, with SR = 2 and
+SIO = 2, a word of row 5 failing in columns 3, 7 and 9 makes order IIRR name
+columns 3 and 7 and then replace row 5, while order RIIR replaces row 5 at
+once and keeps both IOs.
+
+Record
+~~~~~~
+
+The pick takes the successful sub-analyzer with the fewest spares and the
+lowest order number on a tie. The k-th row it allocated goes to the k-th good
+spare row, using a rank of each spare row among the good ones that is
+registered from the bad-row map, and its named columns become IO entries 0
+upward. Entries beyond the configuration's spare counts are zero. With no raw
+fail, order 0 is successful with no spares, so the record is empty and
+``bira_repairable`` is high, and ``bira_fail_seen`` tells the sequencer that no
+repair is needed. With no successful sub-analyzer the record is empty and
+``bira_repairable`` is low.
+
+Sizes
+~~~~~
+
+The sub-analyzers are sized by the largest spare counts in ``CFG``, not by the
+package limits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - sub-analyzers
+     - LIST
+     - width
+   * - default set
+     - 6
+     - 4
+     - 39
+   * - 4 spare rows and 4 spare IOs, 64 data bits
+     - 70
+     - 8
+     - 68
+
+Collar, RAM wrapper and integration
+-----------------------------------
+
+A collar sits next to its memory and holds three register stages: its own copy
+of the test bus and the functional request register, the access stage that
+drives the RAM wrappers, and the read register that answers both ports. Every
+access, functional or test, passes the same access stage, so the macro and the
+spare-row storage see at most one access a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - port
+     - dir
+     - description
+   * - ``clk``
+     - in
+     - the memory's clock
+   * - ``rst_n``
+     - in
+     - the collar's reset (``fn_rst_n[m]`` at the top)
+   * - ``fn_req``, ``fn_rsp``
+     - in, out
+     - functional port (``fn_req_t``, ``fn_rsp_t``)
+   * - ``bus_req``, ``bus_rsp``
+     - in, out
+     - test bus (``bus_req_t``, ``bus_rsp_t``), one request shared by every
+       collar and one response per collar
+
+Functional path
+~~~~~~~~~~~~~~~
+
+A request accepted in cycle c is held in the request register in cycle c + 1,
+when it drives the RAM wrappers. The wrapper returns the word in cycle c + 2,
+the collar undoes the column remap and loads the read register, and
+``rvalid`` is high with the word in cycle c + 3. Writes take the same path and
+return nothing. The read register is shared with the test response because
+the access stage never carries two accesses at once.
+
+``ready`` is a flop of its own, loaded every cycle with the inverse of
+``hold``, or of ``own`` when ``mem`` names this collar. It resets low, so the
+port refuses requests while the collar is in reset and in the first cycle after
+the release. The user and the accept logic read the same flop, so they always
+agree on acceptance.
+
+Sharing the macro
+~~~~~~~~~~~~~~~~~
+
+The take and the first test operation are four slots apart, and that is what
+keeps the two ports off each other. With TAKE in slot t, ``own`` reaches the
+collar's copy in cycle t + 2, so the last request can be accepted in cycle
+t + 1 and drives the macro in cycle t + 2. The first operation of the following
+pass is issued in slot t + 4 and drives the macro in cycle t + 6. Its read
+returns in cycle t + 8, well after the last functional word has gone out in
+cycle t + 4. We assert that a test operation and a functional access never
+meet in the access stage and that a test operation only arrives while
+``ready`` is low.
+
+Test path
+~~~~~~~~~
+
+The collar registers the fields of the bus that concern it (``op_valid`` and
+``own`` gated by ``mem``) and drives the RAM wrappers from that copy, so an
+operation on the controller's bus register input in slot k reaches the
+wrapper pins in cycle k + 2 and its word is in ``bus_rsp.rdata`` in cycle
+k + 4. The operation goes to one of three places:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - fields
+     - access
+   * - ``op_spare``
+     - spare-row storage at spare word ``op_addr``, all C columns, no record
+   * - ``op_apply``
+     - as a functional access, with row match and column remap
+   * - neither
+     - the macro at ``op_addr``, all C columns, no record
+
+Repair record
+~~~~~~~~~~~~~
+
+A ``rec_write`` for this memory loads the record register in the next cycle,
+with the entries above the memory's spare counts cleared. In the cycle after
+that, the applied copy of the record and the per-column selects are loaded
+from it. The applied copy is also ``bus_rsp.rec``, so the readback and the
+functional path switch to a new record in the same cycle. With ``rec_write``
+in the controller's bus register in cycle x, accesses accepted from cycle
+x + 1 use the new record and ``bus_rsp.rec`` shows it from cycle x + 2. In the
+analysis the record is written in slot 10 of ANALYSIS, so it is in place one
+cycle before the first verify operation reaches the pins.
+
+The selects come from the IO entries that name a column. An entry names a
+column when it is valid, below C and not a repeat of a lower entry. For
+physical column j the write select is the number of named columns below j,
+and column j carries data bit j minus that number unless it is named or the
+bit is at or above D, in which case it is written with zero. For data bit d the
+read select counts the named columns whose index less their rank among the
+named columns is at most d. Both counts are sums of at most four compares, so
+the selects settle in one cycle, and the datapath is a mux of at most SIO + 1
+inputs per bit with registered selects.
+
+For example, memory 1 with columns 10 and 5 named has ranks 1 and 0, so the
+read select is 0 for bits 0 to 4, 1 for bits 5 to 8 and 2 from bit 9 on. Bit 9
+is read from column 11, and column 11 has write select 2, so it carries bit 9.
+
+A row match compares the row field of the address with every valid row entry,
+and the lowest matching entry e wins. The access goes to spare word
+e × 2\ :sup:`col_bits` + column, which is the entry index placed above the
+column bits, and the macro's ``ce`` stays low. The column remap applies to a
+spare row as it does to the macro, so a spare row holds the same column layout
+as the row it replaces. Row entries are compared over all 16 bits, so an entry
+with bits set above the memory's row field matches no row.
+
+RAM wrapper
+~~~~~~~~~~~
+
+``lb_mbist_ram`` is a behavioural array in simulation and under ``FORMAL``. A
+read in cycle c loads ``rdata`` at the end of the cycle, and a write leaves
+``rdata`` as it was. For synthesis the macro instance (``SPARE`` = 0) maps to
+the ASAP7 macro of the same size, ``fakeram7_2048x39``, ``fakeram7_256x34`` or
+``fakeram7_64x21``. Any other size stops elaboration with an error, so a new
+memory set needs a new macro here. The spare-row instance is a flop array with
+no reset. The testbench compiles its own fault model under the same module
+name in place of this file.
+
+Integration
+~~~~~~~~~~~
+
+``lb_mbist_top`` declares the test bus structs with ``WIDTH = width(CFG)`` and
+passes them to ``lb_mbist`` and to one collar per memory. It stops elaboration
+with an error when ``CFG`` is outside the specification's limits: 1 to 8
+memories, ``addr_bits`` 1 to 16, ``col_bits`` at most 4 and below
+``addr_bits``, ``data_bits`` 1 to 64, and at most 4 spare rows and 4 spare IOs.
+``lb_mbist`` connects its five units by name and picks ``rec_read`` from the
+response of memory ``rec_sel``, which the collar has already registered.
+
+``make lint`` and ``make elab`` take ``lb_mbist_top`` as a third build with its
+own file list. Elaboration reads the three macros as black boxes from port
+declarations kept under ``syn/``, and the build must have no latch. In the
+default set the two spare-row arrays hold 896 flops.

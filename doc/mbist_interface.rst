@@ -122,7 +122,7 @@ Ports
 
 The functional request has ``valid``, ``write``, ``addr`` and ``wdata``, and the
 response ``ready``, ``rvalid`` and ``rdata``. Inside, each collar holds one
-``lb_mbist_ram`` for its macro and one for its spare rows. The RAM wrapper has
+``lb_mbist_ram`` for its macro and, when SR > 0, one for its spare rows. The RAM wrapper has
 the ports ``clk``, ``ce``, ``we``, ``addr``, ``wdata`` and ``rdata``, and
 parameters ``WORDS``, ``WIDTH``, ``INDEX`` (the memory index) and ``SPARE`` (1
 for the spare-row flops). A read access in cycle c gives its data on ``rdata``
@@ -377,7 +377,8 @@ access whose row matches a valid row entry uses that spare row (the lowest
 matching entry) and leaves the macro untouched. Data bit d is placed in the
 (d + 1)-th physical column that no valid IO entry names, so the named columns
 are skipped and the top data bits move into the spare IO columns. Columns that
-carry no data bit are written with zero. For example, memory 1 with columns 5
+carry no data bit are written with zero. The same column placement holds in a
+spare row, which keeps the layout of the row it replaces. For example, memory 1 with columns 5
 and 10 named places bits 0 to 4 in columns 0 to 4, bits 5 to 8 in columns 6 to
 9, and bits 9 to 31 in columns 11 to 33.
 
@@ -625,10 +626,9 @@ the whole staged record to the collar of memory REC_SEL, which replaces its
 record with it at once. Reads of these four registers show the record that the
 collar of memory REC_SEL holds, not the staging record. Entries beyond the
 memory's SR or SIO read as zero and are dropped by the collar. A commit in
-cycle c applies to functional accesses accepted from cycle c + 5 on, and reads
-show it from cycle c + 6. A functional access accepted from cycle c + 1 to c +
-4 uses the old or the new record from its acceptance to its answer, never a mix
-of both. A write to REC_SEL selects the record shown from the next cycle. A row
+cycle c applies to functional accesses accepted from cycle c + 2 on, and reads
+show it from cycle c + 3. A functional access accepted in cycle c + 1 uses the
+old or the new record from its acceptance to its answer, never a mix of both. A write to REC_SEL selects the record shown from the next cycle. A row
 entry matches a row only when all its 16 bits are equal, so an entry with bits
 set above the memory's row bits never matches. An IO entry that names a column at or above C
 names nothing, and two valid row entries of the same row use the lower entry.
@@ -642,8 +642,8 @@ Resets
 
 A reset of the controller alone (``rst_n``) clears every controller register to
 its reset value, ends any run at once and gives every memory back: ``ready``
-of a memory under test is high again from the second cycle after ``rst_n`` is
-asserted, unless POST holds it (section Start). The memory under test is left
+of a memory under test is high again from the cycle after the one in which
+``rst_n`` is asserted, unless POST holds it (section Start). The memory under test is left
 with undefined contents. Every record and all functional traffic of the other
 memories are untouched. After the release, POST runs when enabled. An APB
 access in the first cycle after the release is served from the reset values,

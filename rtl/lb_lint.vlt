@@ -32,3 +32,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/lb_acc.sv" -match "*sig_value*"
 lint_off -rule UNUSEDSIGNAL -file "*/lb_core.sv" -match "*occ_chan_strobe*"
 lint_off -rule UNUSEDSIGNAL -file "*/lb_core.sv" -match "*cmp_sample_valid*"
 lint_off -rule UNUSEDSIGNAL -file "*/lb_core.sv" -match "*cmp_sample_kept*"
+
+// The memory BIST package holds the limits and helpers of every unit and of
+// the testbench, and its geometry functions read only the fields they need.
+lint_off -rule UNUSEDPARAM -file "*/lb_mbist_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/lb_mbist_pkg.sv" -match "*function variable*"

@@ -1,0 +1,260 @@
+Lindsborg memory BIST verification
+==================================
+
+The memory BIST is verified at the top level, on ``lb_mbist_top`` with the
+default memory set, against a transaction-level reference model. The model and
+the tests are written from the Lindsborg memory BIST interface specification
+alone. The testbench replaces the RAM wrapper ``lb_mbist_ram`` with a model of
+its own that injects faults and logs every access, so the operation stream is
+checked cycle for cycle at the pins named in the specification's Ports section.
+
+Testbench
+---------
+
+The testbench top is ``lb_mbist_tb_top`` in ``dv/mbist``. It is built twice
+by the test runner, once from each file list:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - file list
+     - build
+   * - ``dv/mbist/lb_mbist_tb_post.f``
+     - ``LB_MBIST_CFG_DEFAULT`` as it is, with POST at every release of
+       ``rst_n``
+   * - ``dv/mbist/lb_mbist_tb.f``
+     - the same memory set with ``post_enable`` clear, so that a test starts
+       its own runs
+
+Both lists name every memory BIST RTL file except ``rtl/lb_mbist_ram.sv``.
+A test is chosen with ``+TEST=name`` and seeded with ``+seed=n``. Every
+random choice is drawn with ``$urandom`` from that seed, so a run repeats
+exactly. A test ends with a line that reads ``PASS`` or ``FAIL`` and with a
+matching exit status.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - part
+     - job
+   * - ``lb_mbist_ram.sv``
+     - RAM wrapper with the specification's parameters and ports. Each instance
+       registers itself by ``INDEX`` and ``SPARE``, applies the faults that the
+       test gives it and logs every access with its cycle.
+   * - ``lb_mbist_fault_pkg.sv``
+     - the faulty array behind the wrapper, shared by the wrapper and the model
+   * - ``lb_mbist_model_pkg.sv``
+     - the reference model and the exhaustive repair search
+   * - ``lb_mbist_tb_pkg.sv``
+     - the functional scoreboard and the operation stream checker
+   * - ``lb_mbist_apb_bfm.sv``
+     - APB4 requester that can place an access phase in a given cycle
+   * - ``lb_mbist_port_checks.sv``
+     - concurrent assertions on the port rules
+   * - ``tests/lb_mbist_test_lib.svh``
+     - steps shared by the tests: resets, starts, run tracking and the
+       register checks after a run
+   * - ``tests/<name>.svh``
+     - one test each, listed in ``tests/lb_mbist_tests.svh``
+
+Cycle numbers follow the specification. The clock process counts rising edges
+before it raises ``clk``, so cycle c starts with edge c. Monitors sample at the
+falling edge, inside the cycle that they check, and drivers change their
+outputs on the rising edge. A reset is asserted 1 time unit after a rising
+edge and released on one, so cycle c is the first cycle after a release on
+edge c.
+
+Adding a test takes one file under ``dv/mbist/tests`` with a task of the
+test's name, a line in ``tests/lb_mbist_tests.svh`` and a line in
+``dv/tests.list``.
+
+Reference model
+---------------
+
+The model (``lb_mbist_run_model``) follows a run slot by slot. At the start
+cycle s it decodes the program and places T_START. It then predicts one
+selected memory at a time, in index order, as the testbench reaches that
+memory's TAKE slot t. In cycle t + 6, after the last functional access and
+before the first test operation can reach the pins, the testbench copies the
+memory's two faulty arrays and hands the copies to the model. The model then
+runs the memory's spare, raw, analysis and verify phases on the copies and
+produces:
+
+* every test operation at each wrapper's pins, in cycle k + 2 for slot k, with
+  its write data,
+* the read data through the faulty arrays, the compare over C or D bits and
+  the fail vectors,
+* the fail log (first 8 entries, overflow count stopping at 65,535),
+  SPARE_FAIL and FAIL_MAP,
+* the analysis by the specification's sub-analyzer rule, the repair record
+  and the result of the memory,
+* the TAKE and GIVE slots and, at the end, the cycle in which ``busy`` falls.
+
+The model's schedule must agree with the run-length formula, which the model
+package also computes directly, so the test checks them against each other as
+well as against the design. An abort in cycle a is known to the model from the
+start. It issues no operation in a slot after a and writes no record or result
+after a.
+
+The analysis is checked by an independent search. For the failing cells that
+the raw pass saw, over every physical column, it branches on the first cell
+that is still uncovered: any repair must replace that cell's row or name its
+column. With at most 8 good spare rows and spare IOs this visits every minimal
+repair in at most 256 branches. A repair must be found exactly when the search
+finds one, it must use as few spares as the search needs, and the record must
+cover every failing cell.
+
+Fault model
+-----------
+
+Faults are listed per wrapper, by memory index and SPARE, and act from a given
+cycle on (a fault can appear in the middle of a run). A word is C bits wide, so
+spare IO columns and spare-row flops take faults like any other cell.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - fault
+     - behaviour
+   * - stuck-at
+     - a cell always holds its value
+   * - transition
+     - a cell cannot rise, or cannot fall
+   * - inversion coupling
+     - a rising (or falling) aggressor inverts its victim
+   * - idempotent coupling
+     - a rising (or falling) aggressor sets its victim to a value
+   * - state coupling
+     - while the aggressor holds a value, the victim holds another
+   * - address alias
+     - an address reaches the word of another address instead of its own
+   * - extra address
+     - a write to an address also writes another word
+   * - stuck IO
+     - a column holds its value in every word
+   * - faulty row
+     - every cell of a range of words holds a value
+   * - retention
+     - a cell falls to a value once it has gone a given number of cycles
+       without a write
+
+Stuck cells are applied on every write and read. Coupling takes effect on the
+write that moves the aggressor, and retention is evaluated when the word is
+next accessed, from the cycle of its last write.
+
+Checks
+------
+
+The stream checker compares every access logged by a wrapper with the model.
+An access in a cycle for which the model expects a test operation must match
+it in write enable, address and write data. Any other access must be the oldest
+functional request of that memory, placed by the record that the collar holds.
+An expected operation that does not appear is an error.
+
+The functional scoreboard takes a request when ``valid`` and ``ready`` are both
+high. A read must return, in exactly FN_READ_LAT cycles, the last word written
+to that address, with the data bits at and above D reading zero. ``rvalid``
+must be low in every other cycle. Contents are forgotten when a test takes the
+memory, and the in-flight writes when its collar is reset.
+
+``ready`` is checked every cycle: low while the collar is reset and in the
+first cycle after, from t + 2 to g + 1 for TAKE slot t and GIVE slot g, and
+from the assertion of ``rst_n`` to one cycle after a POST ends. It must be high
+at all other times. ``busy`` must be high in cycles s + 1 to s + T only, and
+``irq`` must equal DONE and IRQ_EN as the register writes and run ends set
+them. The port assertions cover PREADY, ``busy`` in reset, ``irq`` never high
+while busy, ``ready`` in and just after a collar reset, and ``rvalid`` only
+FN_READ_LAT cycles after an accepted read.
+
+After every run the test reads STATUS, RESULT, SPARE_FAIL, FAIL_MAP,
+LOG_COUNT, every log entry and the record of every memory over APB and
+compares them with the model.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - test
+     - what it checks
+   * - ``mb_post_default``
+     - POST of the reset program after reset on a fault-free memory set: the
+       23,994-cycle run, 23,920 operations at the pins cycle for cycle, every
+       memory PASS, the reset values of CONFIG, PROG and the element table read
+       in POST's start cycle and during the run, functional requests offered
+       throughout and refused until one cycle after the POST, DONE and
+       ``irq`` with IRQ_EN, then random traffic on every memory
+   * - ``mb_fault_classes``
+     - each fault class on memory 2, run by algorithms that detect it in theory
+       and by one that misses it: stuck-at, transition (MATS+ misses a cell
+       that cannot fall), inversion, idempotent and state coupling (MATS+ and
+       March X miss the cases chosen), address decoder, stuck IO, faulty row,
+       and retention (found only by a pause longer than the cell holds)
+   * - ``mb_repair_random``
+     - two-IO repairs with adjacent and distant columns (design review MB2),
+       failing spare IO columns used and unused and failing spare rows (MB3),
+       repeated runs with and without a new row fault (MB1), then random maps
+       on memories 0 and 1 at and beyond the spare counts. Every repaired
+       memory then serves random traffic, half of it in its replaced rows.
+   * - ``mb_run_length``
+     - the length of runs with 1 and 16 elements, pauses from 1 to 5,000
+       cycles, 1 to 4 backgrounds, row-fast and column-fast, up and down
+       orders, memory subsets, a start from the pin, and a run with one verify
+       pass. The address order example of the specification is checked on the
+       model first.
+   * - ``mb_fail_log``
+     - a partly filled log, fails in the spare, raw and verify passes of one
+       run (the verify fault appears after the raw pass), and an overflow count
+       that stops at 65,535
+   * - ``mb_config_errors``
+     - every configuration error code, the lowest of several, elements past
+       ELEMENTS left unchecked, a refused start leaving RESULT and FAIL_MAP as
+       they were
+   * - ``mb_start_collisions``
+     - APB and pin starts while busy, program and record writes while busy
+       (design review MB5, at random points), START with ABORT while idle, pin
+       and APB starts in one cycle, a program write in the start cycle, and an
+       abort in the last busy cycle
+   * - ``mb_abort_random``
+     - aborts at random cycles of a two-memory run with and without a verify
+       pass, then traffic on the memories given back
+   * - ``mb_reset_cases``
+     - a controller reset in the raw pass of a repaired memory while the other
+       memories serve traffic (design review MB4), an APB read and functional
+       requests in the first cycle after the release, controller and collar
+       resets in mid-traffic, and a collar reset of a memory that the run is
+       not testing
+
+Readings of the specification
+-----------------------------
+
+Where the specification leaves a cycle open the testbench takes the reading
+below, and it accepts either outcome where no reading is safe.
+
+* The memory under test is given back after an abort in cycle a. Its ``ready``
+  must stay low through cycle a, may take either value up to the cycle in which
+  ``busy`` falls, and must be high from the next cycle.
+* REC_SLOT counts from 0, so the record is written in slot t_A + 10 of an
+  ANALYSIS starting in slot t_A. Only an abort in that slot can tell.
+* A functional access accepted in the five cycles after a record commit may use
+  either record.
+* A functional request reaches its wrapper in the order accepted and no later
+  than FN_READ_LAT cycles after acceptance.
+* With POST enabled, ``ready`` is checked low from the cycle after the
+  asynchronous assertion of ``rst_n``.
+
+What is not checked
+-------------------
+
+* Contents after a collar reset of the memory under test in mid-run, because
+  the specification leaves the dropped operations to the collar's pipeline.
+* A record commit in the cycle of a pin start. The specification's Registers
+  section refuses record writes in a start cycle, and its table of requests
+  that meet takes the commit, so the case waits for that to be settled.
+* Row entries written over APB with bits above the memory's row bits.
+* Anything only a 4-state simulation shows, because Verilator is 2-state.
