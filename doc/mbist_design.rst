@@ -110,6 +110,10 @@ in the same cycle.
      - the next element job (``lb_mbist_job_t``). The agen takes it in the
        cycle it issues the last operation of the current one, or when idle, so
        jobs run back to back
+   * - ``job_done``
+     - agen to seq
+     - the current job issues its last operation (or ends its pause) in this
+       cycle
    * - ``flush``
      - seq to agen
      - drop the current job and issue nothing in this cycle (abort)
@@ -217,6 +221,183 @@ through the AND-OR of 36 words to ``prdata``, and its slowest inputs are
 multiplexers of their own units. The write path starts at ``start_blocked``,
 which the sequencer computes in the same cycle, and fans out as the enable of
 about 500 register flops.
+
+Sequencer and address generator
+-------------------------------
+
+The sequencer (``lb_mbist_seq``) runs the slot schedule of a run, and the
+address generator (``lb_mbist_agen``) fills the slots of each pass with
+operations. They meet at a one-deep job register. A job is one element of one
+pass and one background, and the agen takes the next job in the cycle in which
+it issues the last operation (or the last pause cycle) of the current one. The
+sequencer always has that job waiting, so a pass lasts exactly the sum of its
+jobs and no slot is lost at an element, background or direction change.
+
+Phases
+~~~~~~
+
+The sequencer walks the phases below, one slot a cycle. Fixed phases count
+their slots down in a 4-bit counter. A pass has no counter of its own and ends
+when the agen reports the end of the pass's last job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - phase
+     - slots
+     - what happens
+   * - START
+     - T_START
+     - nothing reaches the bus, so a commit taken in the start cycle lands
+       first
+   * - TAKE
+     - T_TAKE
+     - ``own`` is set for memory ``mem``, ``bira_clear`` pulses in the first
+       slot and the first job of the next pass is prepared
+   * - PASS
+     - P(n)
+     - spare, raw or verify pass, as the agen issues them
+   * - DRAIN
+     - T_PASS
+     - after the spare and verify passes, while the last reads are compared
+   * - ANALYSIS
+     - T_ANALYSIS
+     - record write in slot REC_SLOT (counted from 0), verify decision
+   * - GIVE
+     - T_GIVE
+     - ``own`` is clear, the next selected memory follows
+   * - END
+     - T_END
+     - DONE, PASS and FAIL are written in the last slot
+   * - ABORT
+     - T_ABORT
+     - replaces whatever phase was running
+
+``busy`` is decoded from the phase register, so it is high exactly from s + 1
+to s + T. The run length of the default program comes out as in the
+specification. Memory 0 takes 4 + 160 + 8 + 20,480 + 12 + 2 slots, memory 1
+takes 4 + 80 + 8 + 2,560 + 12 + 2, memory 2 takes 4 + 640 + 12 + 2, and with
+the start and end slots the run is 23,994 cycles.
+
+Job feed
+~~~~~~~~
+
+The job register is primed with the first job of the coming pass in every slot
+of the phase before it except the last. In that last slot ``job_valid`` is
+raised, the idle agen takes the job and its first operation goes out in the
+first slot of the pass. From then on the sequencer offers the next job
+whenever the agen finishes one. The next element is the current one plus one,
+and after element ELEMENTS − 1 the walk moves to the next selected background.
+A flag registered with each job says whether it is the pass's last, so the
+take path holds only a 4-bit increment and the 16-to-1 element mux.
+
+For the verify pass the decision (a raw fail and a repairable result from the
+analysis) is registered in slot REC_SLOT, one slot before the first verify job
+is offered.
+
+Address generator
+~~~~~~~~~~~~~~~~~
+
+At a take the agen loads the element word, the tag template and the
+geometry, and registers everything that the following cycles compare against.
+A March element steps an operation index and two counters. The inner counter
+is the column (column-fast) or the row (row-fast), and the outer one steps when
+the inner one wraps. Down elements start at the last row and column and count
+to zero. Each counter has an end flag that is registered one step ahead, from a
+compare against the value before the end. The job ends when the operation
+index, the row and the column are all at their ends, which is an AND of three
+flops. A pause loads CYCLES − 1 into a 24-bit down counter with its own
+registered end flag.
+
+The background word is built from two masks registered at the take, one of
+the pass's width (C, or D in the verify pass) and one of its odd bits (only for
+the checkerboard and the column stripe). Per cycle the agen works out one level
+bit from row bit 0, column bit 0, the background and the operation's invert
+bit, and the word is the level spread over the width mask, XORed with the odd
+mask. In the spare pass the row counter is the spare row, so the same logic
+gives the spare word index and its background.
+
+For example, with 4 rows of 2 words, a row-fast up element visits rows 0 to 3
+with column 0 and then rows 0 to 3 with column 1, and the addresses are 0, 2,
+4, 6, 1, 3, 5, 7. A down element visits 7, 5, 3, 1, 6, 4, 2, 0.
+
+Test bus register
+~~~~~~~~~~~~~~~~~
+
+The sequencer builds the bus register input field by field each cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - field
+     - source
+   * - ``mem``
+     - memory under test while busy, ``rec_sel`` while idle
+   * - ``own``
+     - TAKE through the verify drain, or through the abort drain
+   * - ``hold``
+     - resets to ``post_enable`` and clears in the last busy slot of the run
+       (or at a start that fails the check)
+   * - ``op_*``
+     - the agen's operation of this slot
+   * - ``rec_write``, ``rec``
+     - the analysis record in slot REC_SLOT, or a commit from the register
+       file while idle
+
+The analysis record is ``bira_rec`` when the raw pass failed and the analysis
+found a repair, and the empty record otherwise. Because ``hold`` clears in the
+last busy slot s + T, the collars release ``ready`` in cycle s + T + 2, which is
+e + 1 for the first idle cycle e.
+
+Start, abort and results
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+POST is a flop that comes out of reset with ``post_enable`` and clears after
+one cycle. The pin edge is decoded against a flop that resets high.
+``start_blocked`` is busy, POST or a pin edge, which covers every start that
+would refuse an APB START in the same cycle.
+
+An abort is taken when ``apb_abort`` arrives while busy, outside the last busy
+slot and outside an abort already running. The agen is flushed in every ABORT
+slot, so the last operation is the one of slot a. The memory under test keeps
+``own`` for the T_PASS drain slots of the abort and is given back in slot
+a + T_PASS + 1, as after a normal drain, so the last reads are never mixed with
+functional traffic.
+
+Results are written in the slots that the specification gives, from the
+current memory's raw and verify fail flags. These flags and FAIL_MAP are set by
+``fail_valid`` and the memory and pass of ``fail_tag``. SPARE_FAIL of a memory
+is written from ``bira_bad_rows`` in slot REC_SLOT, masked to its spare rows.
+A DONE or PIN_REFUSED write-1-to-clear in the cycle in which the bit is set
+loses, so the event is never missed.
+
+Ports added
+~~~~~~~~~~~
+
+These signals are not in the unit ports table above. The agen takes its row
+order from the job, so it does not read ``prog``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - signal
+     - from, to
+     - meaning
+   * - ``start``
+     - pin to seq
+     - the start pin
+   * - ``busy``
+     - seq to top
+     - the ``busy`` pin, the same as ``status.busy``
+   * - ``job_done``
+     - agen to seq
+     - the current job issues its last operation or pause cycle in this cycle
+   * - ``bus_req``
+     - seq to collars
+     - the test bus register (``bus_req_t``)
 
 Compare and fail log
 --------------------

@@ -405,7 +405,8 @@ Results
      - no repair was found, or the verify pass failed
 
 A memory's result is written in the last slot of its ANALYSIS when it has no
-verify pass, and in the last slot of its verify drain otherwise. A record
+verify pass, and in the last slot of its verify drain otherwise. Its SPARE_FAIL
+bits are written in slot REC_SLOT of its ANALYSIS. A record
 whose verify pass failed stays in the collar for diagnosis.
 
 Start
@@ -427,7 +428,7 @@ PIN_REFUSED in STATUS. The cycle s counts as busy for every APB rule.
 
 At the start the configuration check runs on the program registers. A start
 that fails the check does not run: ``busy`` stays low, and from cycle s + 1
-STATUS shows DONE, FAIL and the error code ERR. The other result registers keep
+STATUS shows DONE, FAIL and the error code ERR, with PASS and ABORTED clear. The other result registers keep
 their values. A start that passes clears RESULT, SPARE_FAIL, FAIL_MAP, the fail
 log and the DONE, PASS, FAIL, ABORTED and ERR bits, which show their cleared
 values from cycle s + 1.
@@ -482,12 +483,14 @@ Abort
 An APB write of 1 to ABORT in CTRL in a cycle a with ``busy`` high in cycles a
 and a + 1 aborts the run. No operation is issued in slot a + 1 or later, so the
 last operation reaches its RAM wrapper no later than cycle a + 2. Reads already
-issued are compared as usual. No record or result is written in slot a + 1 or
+issued are compared as usual, so FAIL_MAP and the fail log take the reads
+issued up to slot a. No record or result is written in slot a + 1 or
 later. ``busy`` stays high through cycle a + T_ABORT and falls in cycle a +
 T_ABORT + 1, with DONE and ABORTED set and PASS and FAIL clear. A memory taken
 at the abort is given back in slot a + T_PASS + 1, so its ``ready`` is high
 again from cycle a + T_PASS + 3, and its contents are undefined. Every record is left as it
-was or as the run wrote it. An abort while idle does nothing.
+was or as the run wrote it. An abort while idle, in a start cycle
+or while a run is already aborting does nothing.
 
 A CTRL write with both START and ABORT set is an abort when busy and does
 nothing when idle, and gives no PSLVERR.
@@ -682,5 +685,7 @@ Requests that meet
    * - functional request in the cycle a memory is taken
      - accepted while ``ready`` is high, completed before the first test
        operation
-   * - abort in the last busy cycle of a run
-     - ignored, the run ends normally
+   * - abort in the last busy cycle of a run, or in a start cycle
+     - ignored, the run goes on
+   * - write 1 to DONE or PIN_REFUSED in the cycle the bit is set
+     - the bit stays set

@@ -49,15 +49,18 @@ matching exit status.
      - the reference model and the exhaustive repair search
    * - ``lb_mbist_tb_pkg.sv``
      - the functional scoreboard and the operation stream checker
-   * - ``lb_mbist_apb_bfm.sv``
-     - APB4 requester that can place an access phase in a given cycle
+   * - ``lb_mbist_env_pkg.sv``
+     - the test environment: expected port state, run tracking, the APB4
+       requester (which can place an access phase in a given cycle), resets,
+       starts and the register checks after a run
+   * - ``lb_mbist_test_pkg.sv``
+     - the test classes and the choice of one by name
+   * - ``lb_mbist_tb_if.sv``
+     - the top's pins as the classes see them
    * - ``lb_mbist_port_checks.sv``
      - concurrent assertions on the port rules
-   * - ``tests/lb_mbist_test_lib.svh``
-     - steps shared by the tests: resets, starts, run tracking and the
-       register checks after a run
    * - ``tests/<name>.svh``
-     - one test each, listed in ``tests/lb_mbist_tests.svh``
+     - one test each
 
 Cycle numbers follow the specification. The clock process counts rising edges
 before it raises ``clk``, so cycle c starts with edge c. Monitors sample at the
@@ -66,9 +69,11 @@ outputs on the rising edge. A reset is asserted 1 time unit after a rising
 edge and released on one, so cycle c is the first cycle after a release on
 edge c.
 
-Adding a test takes one file under ``dv/mbist/tests`` with a task of the
-test's name, a line in ``tests/lb_mbist_tests.svh`` and a line in
-``dv/tests.list``.
+A test is a class that extends ``lb_mbist_env`` and overrides its ``body``
+task. Adding one takes a file under ``dv/mbist/tests``, its include and a case
+in ``lb_mbist_test_pkg.sv``, and a line in ``dv/tests.list``. The tests are
+classes rather than module tasks because Verilator copies a module task into
+every caller, which made the test program grow past 60 MB of C++.
 
 Reference model
 ---------------
@@ -229,24 +234,26 @@ Tests
        requests in the first cycle after the release, controller and collar
        resets in mid-traffic, and a collar reset of a memory that the run is
        not testing
+   * - ``mb_record_restore``
+     - records staged and committed over APB while the memory serves traffic:
+       two rows and two IOs, one row named twice, a column at or above C,
+       entries past the memory's spares, a row entry with bits above the row
+       bits, and a later run that writes an empty record over a restored one
 
 Readings of the specification
 -----------------------------
 
-Where the specification leaves a cycle open the testbench takes the reading
-below, and it accepts either outcome where no reading is safe.
+Every cycle that the testbench checks is given by the specification. Three
+rules are worth naming because they are easy to miss.
 
-* The memory under test is given back after an abort in cycle a. Its ``ready``
-  must stay low through cycle a, may take either value up to the cycle in which
-  ``busy`` falls, and must be high from the next cycle.
-* REC_SLOT counts from 0, so the record is written in slot t_A + 10 of an
-  ANALYSIS starting in slot t_A. Only an abort in that slot can tell.
-* A functional access accepted in the five cycles after a record commit may use
-  either record.
-* A functional request reaches its wrapper in the order accepted and no later
-  than FN_READ_LAT cycles after acceptance.
-* With POST enabled, ``ready`` is checked low from the cycle after the
-  asynchronous assertion of ``rst_n``.
+* A functional request reaches its wrapper in the cycle after it is accepted,
+  and an access accepted in the cycle after a record commit may use either
+  record, so the scoreboard keeps both placements for it.
+* A memory taken at an abort in cycle a is given back in slot a + T_PASS + 1,
+  so its ``ready`` rises in cycle a + T_PASS + 3.
+* After a controller reset asserted in cycle x, the memory under test is
+  ready again from cycle x + 1, and the testbench leaves cycle x itself
+  unchecked because the reset arrives in the middle of it.
 
 What is not checked
 -------------------
@@ -256,5 +263,4 @@ What is not checked
 * A record commit in the cycle of a pin start. The specification's Registers
   section refuses record writes in a start cycle, and its table of requests
   that meet takes the commit, so the case waits for that to be settled.
-* Row entries written over APB with bits above the memory's row bits.
 * Anything only a 4-state simulation shows, because Verilator is 2-state.

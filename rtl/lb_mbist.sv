@@ -83,7 +83,7 @@ module lb_mbist
   // Analysis
   logic                                     bira_clear;
   logic             [            MEM_W-1:0] bira_mem;
-  logic                                     bira_ready;
+  logic                                     bira_fail_seen;
   logic                                     bira_repairable;
   lb_mbist_rec_t                            bira_rec;
   logic             [   MAX_SPARE_ROWS-1:0] bira_bad_rows;
@@ -152,7 +152,7 @@ module lb_mbist
       .log_clear      (log_clear),
       .bira_clear     (bira_clear),
       .bira_mem       (bira_mem),
-      .bira_ready     (bira_ready),
+      .bira_fail_seen (bira_fail_seen),
       .bira_repairable(bira_repairable),
       .bira_rec       (bira_rec),
       .bira_bad_rows  (bira_bad_rows),
@@ -210,7 +210,7 @@ module lb_mbist
       .fail_valid     (fail_valid),
       .fail_tag       (fail_tag),
       .fail_vector    (fail_vector),
-      .bira_ready     (bira_ready),
+      .bira_fail_seen (bira_fail_seen),
       .bira_repairable(bira_repairable),
       .bira_rec       (bira_rec),
       .bira_bad_rows  (bira_bad_rows)
