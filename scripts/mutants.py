@@ -24,14 +24,20 @@ EQY_TIMEOUT = 3600
 MAX_WAIVED = 2
 
 # Files that hold no unit logic
-WRAPPERS = {"lb_sync", "lb_rst_sync", "lb_iso_cell", "lb_clk_gate"}
-TOPS = {"lb_core", "lb_field", "lb_mfg"}
+WRAPPERS = {"lb_sync", "lb_rst_sync", "lb_iso_cell", "lb_clk_gate", "lb_mbist_ram"}
+TOPS = {"lb_core", "lb_field", "lb_mfg", "lb_mbist", "lb_mbist_top"}
+
+# Each block draws its own rows, the memory BIST from its lb_mbist_* files
+BLOCKS = ("lbist", "mbist")
 
 # Units tested by a testbench of another name
-UNIT_TESTS = {"prpg": "stim", "hold": "stim", "jtag": "tap", "compact": "decomp"}
+UNIT_TESTS = {"prpg": "stim", "hold": "stim", "jtag": "tap", "compact": "decomp",
+              "mbist_regs": "mb_post_default", "mbist_seq": "mb_run_length",
+              "mbist_agen": "mb_run_length", "mbist_cmp": "mb_fail_log",
+              "mbist_bira": "mb_bira", "mbist_collar": "mb_repair_random"}
 
 # Kind of a line that neither its condition nor its names decide
-CONTROL_UNITS = {"occ", "seq", "pwr"}
+CONTROL_UNITS = {"occ", "seq", "pwr", "mbist_seq", "mbist_agen"}
 
 # Names that mark a line as control logic
 CONTROL_NAME = re.compile(
@@ -134,8 +140,15 @@ def joined_units(root):
 
 
 def unit_of(path):
-    stem = Path(path).stem
-    return stem[len("lb_"):].split("_", 1)[0]
+    """A memory BIST unit is named by its file, lb_mbist_bira_sub counting as mbist_bira."""
+    name = Path(path).stem[len("lb_"):]
+    if name.startswith("mbist_"):
+        return "_".join(name.split("_")[:2])
+    return name.split("_", 1)[0]
+
+
+def block_of(path):
+    return "mbist" if Path(path).stem.startswith("lb_mbist") else "lbist"
 
 
 def unit_files(root):
@@ -421,18 +434,32 @@ def draw(root, count):
         kept.append(row)
 
     taken = {(row.file, row.line) for row in kept}
-    quota = {"control": count // 2 - sum(row.kind == "control" for row in kept),
-             "data": count - count // 2 - sum(row.kind == "data" for row in kept)}
     used = {int(row.id[1:]) for row in kept if row.id[1:].isdigit()}
     used |= {int(row.id[1:]) for row in rows if row.id[1:].isdigit()}
     next_id = max(used, default=0) + 1
+    added = []
+    for block in BLOCKS:
+        next_id = draw_block(root, count, block, kept, taken, next_id, added)
+    write_table(root, kept + added)
+    print(f"{len(kept)} rows kept, {len(added)} added, {len(rows) - len(kept)} dropped")
+    return 0
+
+
+def draw_block(root, count, block, kept, taken, next_id, added):
+    """Add rows of one block up to its count, half of them control, from next_id on."""
+    own = [row for row in kept if block_of(row.file) == block]
+    quota = {"control": count // 2 - sum(row.kind == "control" for row in own),
+             "data": count - count // 2 - sum(row.kind == "data" for row in own)}
+    if quota["control"] <= 0 and quota["data"] <= 0:
+        return next_id
 
     pool = []
     for path in unit_files(root):
+        if block_of(path) != block:
+            continue
         for number, text in candidate_lines(root, path):
             if (str(path), number) not in taken:
                 pool.append((str(path), number, text))
-    added = []
     for path, number, text in shuffled(pool):
         if quota["control"] <= 0 and quota["data"] <= 0:
             break
@@ -458,10 +485,9 @@ def draw(root, count):
             print(f"add  {row.id}: {row.file}:{row.line} {row.kind} {row.operator}")
             break
     if quota["control"] > 0 or quota["data"] > 0:
-        print(f"only {len(kept) + len(added)} of {count} rows could be drawn")
-    write_table(root, kept + added)
-    print(f"{len(kept)} rows kept, {len(added)} added, {len(rows) - len(kept)} dropped")
-    return 0
+        drawn = count - max(quota["control"], 0) - max(quota["data"], 0)
+        print(f"only {drawn} of {count} rows of {block} could be drawn")
+    return next_id
 
 
 def copy_tree(root, destination):
