@@ -428,7 +428,8 @@ PIN_REFUSED in STATUS. The cycle s counts as busy for every APB rule.
 
 At the start the configuration check runs on the program registers. A start
 that fails the check does not run: ``busy`` stays low, and from cycle s + 1
-STATUS shows DONE, FAIL and the error code ERR, with PASS and ABORTED clear. The other result registers keep
+STATUS shows DONE, FAIL and the error code ERR, with PASS and ABORTED clear
+and PIN_REFUSED as it was. The other result registers keep
 their values. A start that passes clears RESULT, SPARE_FAIL, FAIL_MAP, the fail
 log and the DONE, PASS, FAIL, ABORTED and ERR bits, which show their cleared
 values from cycle s + 1.

@@ -65,9 +65,9 @@ matching exit status.
 Cycle numbers follow the specification. The clock process counts rising edges
 before it raises ``clk``, so cycle c starts with edge c. Monitors sample at the
 falling edge, inside the cycle that they check, and drivers change their
-outputs on the rising edge. A reset is asserted 1 time unit after a rising
-edge and released on one, so cycle c is the first cycle after a release on
-edge c.
+outputs just after a rising edge. A reset is asserted and released that way
+too, so a reset asserted after edge x is asserted in cycle x, and cycle c is
+the first cycle after a release that follows edge c.
 
 A test is a class that extends ``lb_mbist_env`` and overrides its ``body``
 task. Adding one takes a file under ``dv/mbist/tests``, its include and a case
@@ -133,7 +133,7 @@ spare IO columns and spare-row flops take faults like any other cell.
    * - idempotent coupling
      - a rising (or falling) aggressor sets its victim to a value
    * - state coupling
-     - while the aggressor holds a value, the victim holds another
+     - while the aggressor holds a given value, the victim holds a given value
    * - address alias
      - an address reaches the word of another address instead of its own
    * - extra address
@@ -162,13 +162,14 @@ An expected operation that does not appear is an error.
 The functional scoreboard takes a request when ``valid`` and ``ready`` are both
 high. A read must return, in exactly FN_READ_LAT cycles, the last word written
 to that address, with the data bits at and above D reading zero. ``rvalid``
-must be low in every other cycle. Contents are forgotten when a test takes the
-memory, and the in-flight writes when its collar is reset.
+must be low in every other cycle. The scoreboard forgets a memory's contents
+when a test takes the memory or a new record moves its words, and the writes
+in flight when its collar is reset.
 
 ``ready`` is checked every cycle: low while the collar is reset and in the
 first cycle after, from t + 2 to g + 1 for TAKE slot t and GIVE slot g, and
-from the assertion of ``rst_n`` to one cycle after a POST ends. It must be high
-at all other times. ``busy`` must be high in cycles s + 1 to s + T only, and
+with POST enabled from the first edge after the assertion of ``rst_n`` until
+one cycle after the POST ends. It must be high at all other times. ``busy`` must be high in cycles s + 1 to s + T only, and
 ``irq`` must equal DONE and IRQ_EN as the register writes and run ends set
 them. The port assertions cover PREADY, ``busy`` in reset, ``irq`` never high
 while busy, ``ready`` in and just after a collar reset, and ``rvalid`` only
@@ -239,6 +240,16 @@ Tests
        two rows and two IOs, one row named twice, a column at or above C,
        entries past the memory's spares, a row entry with bits above the row
        bits, and a later run that writes an empty record over a restored one
+   * - ``mb_traffic_hold``
+     - requests on every port in every cycle through runs started from APB and
+       from the pin: each memory is taken while the others keep serving, the
+       requests accepted before ``ready`` falls complete before the first test
+       operation, and nothing is lost or reordered
+   * - ``mb_register_map``
+     - refused accesses (addresses not listed, partial strobes), writes to
+       read-only registers ignored without error, unlisted bits reading zero,
+       an abort while idle, and a start pin held high through a controller
+       reset that starts nothing at the release
 
 Readings of the specification
 -----------------------------
@@ -253,7 +264,9 @@ rules are worth naming because they are easy to miss.
   so its ``ready`` rises in cycle a + T_PASS + 3.
 * After a controller reset asserted in cycle x, the memory under test is
   ready again from cycle x + 1, and the testbench leaves cycle x itself
-  unchecked because the reset arrives in the middle of it.
+  unchecked because the reset arrives in the middle of it. A test operation
+  that is at the wrapper pins in cycle x still reaches the RAM, because the
+  collar is not reset. Later operations must not appear.
 
 What is not checked
 -------------------
@@ -263,4 +276,10 @@ What is not checked
 * A record commit in the cycle of a pin start. The specification's Registers
   section refuses record writes in a start cycle, and its table of requests
   that meet takes the commit, so the case waits for that to be settled.
+* The ABORTED and PIN_REFUSED bits after a start that fails the configuration
+  check, which the specification's Start section does not settle.
+* Configurations other than the default memory set, such as 8 memories or 4
+  spare rows and 4 spare IOs, because both builds use ``LB_MBIST_CFG_DEFAULT``.
+  The model and the repair search take any configuration.
+* Pauses longer than 5,000 cycles, to keep the suite short.
 * Anything only a 4-state simulation shows, because Verilator is 2-state.
