@@ -272,3 +272,82 @@ specification.
        cycle of the usual rule with the new count, and a phase that starts
        again counts from the cycle after DONE.
      - ``release_cases``, ``release_cases_refused``
+
+Memory BIST
+-----------
+
+The memory BIST's plan was reviewed in the same way before its RTL, by a
+reviewer who had only the requirements and the plan, and who worked cases
+through ordinary operation, limits, errors, resets and budgets. The budgets
+(March C- at 10 and March SS at 22 operations a word, 896 spare-row flops in
+the default set, 6 sub-analyzers at 2 and 2 spares and 70 at 4 and 4, the
+one-word-a-cycle analysis loop at 600 MHz) came out without a fault. The rows
+marked MB are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - MB1
+     - Memory 0 was repaired with spare row 0 for row 100. A later start with
+       no reset tests through the repair, so row 100 passes. A new fault in
+       row 200 makes the analysis load a record of row 200 alone, which loses
+       row 100, and the verify pass fails. With no new fault an empty record is
+       loaded with no verify pass, and row 100 serves faulty data. On memory 1
+       an old IO entry shifts the columns under the analysis.
+     - high
+     - The spare and raw passes see the bare array with no record applied, the
+       analysis always writes the whole record (empty when there was no fail),
+       and the verify pass applies it.
+     - ``mb_repair_random`` (a repair, then a second run with a new fault in
+       another row and one without, with functional reads of both rows)
+   * - MB2
+     - Memory 1 has columns 5 and 10 stuck. With "bits at and above each
+       repaired IO move up one", data bit 9 lands on faulty column 10, and
+       with {5, 6} bit 5 lands on column 6, so every two-IO repair fails its
+       verify pass. A property that only asks for distinct columns does not
+       catch it.
+     - high
+     - Data bit d goes to the (d + 1)-th physical column that the record does
+       not name.
+     - ``mb_repair_random`` (two-IO repairs with adjacent and distant columns),
+       the ``mbist_remap`` proof (no data bit on a named column)
+   * - MB3
+     - Column 5 stuck at 0 and spare column 32 stuck at 1. An analysis of the
+       data bits alone names column 5, bit 31 lands on column 32 and the verify
+       pass fails, although naming 5 and 32 repairs. A stuck flop in spare row
+       0 is never tested, entry 0 is chosen, the verify pass fails and spare
+       row 1 is never tried.
+     - medium
+     - The analysis takes the fail vector over every physical column and names
+       failing spare columns like any other. A spare pass tests the spare-row
+       flops before the raw pass, and failing spare rows are taken out of
+       allocation.
+     - ``mb_repair_random`` (faulty spare IO column, used and unused, and a
+       faulty spare row, against the exhaustive repair search), ``mb_bira``
+   * - MB4
+     - Memory 1 is repaired with IO 5 and its user holds data. A reset of the
+       controller alone clears the records while the user runs, so every read
+       returns shifted bits and row repairs are dropped, with no error.
+     - high
+     - Records live in the collars, under the collar's reset, which is the
+       reset of the memory's user. A controller reset alone leaves every
+       record and all functional traffic untouched.
+     - ``mb_reset_cases`` (controller reset in a raw pass and during
+       functional traffic on a repaired memory, then functional reads; collar
+       resets; an access in the first cycle after each)
+   * - MB5
+     - Boot code restores a record over APB while POST runs. A write in the
+       verify pass's last element, after row 200 was read, leaves row 100 and
+       reports repaired. A write in memory 1's raw pass shifts the data under
+       the March, and a write in the cycle of the analysis load loses one of
+       the two.
+     - medium
+     - A record write while a run is busy is refused with PSLVERR.
+     - ``mb_start_collisions`` (record writes at random points of a run, each
+       refused with PSLVERR and the record unchanged)
