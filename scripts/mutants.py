@@ -121,9 +121,15 @@ def read_notes(root):
         else:
             raise ValueError(f"{path}:{number}: expected 'id equivalent config reason' "
                              "or 'id waived reason'")
-    waived = [name for name, note in notes.items() if note[0] == "waived"]
-    if len(waived) > MAX_WAIVED:
-        raise ValueError(f"{path}: {len(waived)} waivers, at most {MAX_WAIVED} are allowed")
+    rows = {row.id: row for row in read_table(root) or []}
+    for block in BLOCKS:
+        waived = [name for name, note in notes.items() if note[0] == "waived"
+                  and name in rows and block_of(rows[name].file) == block]
+        if len(waived) > MAX_WAIVED:
+            raise ValueError(f"{path}: {len(waived)} waivers of {block}, at most {MAX_WAIVED}")
+    unknown = [name for name in notes if name not in rows]
+    if unknown:
+        raise ValueError(f"{path}: notes for rows not in the table: {' '.join(unknown)}")
     return notes
 
 

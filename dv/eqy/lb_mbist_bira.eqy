@@ -1,0 +1,23 @@
+# Equivalence of a mutated lb_mbist_bira (gate, this tree) with the clean copy
+# (gold, ../base), run by make mutants in the mutant's copy. The spare row slots
+# are left unmatched, so that PDR proves that the reset value of a slot rank
+# never reaches the record. Grouping the nets keeps the partitions few.
+
+[gold]
+read_slang -D SYNTHESIS ../base/rtl/lb_mbist_pkg.sv ../base/rtl/lb_mbist_bira_sub.sv ../base/rtl/lb_mbist_bira.sv --top lb_mbist_bira
+prep -top lb_mbist_bira
+
+[gate]
+read_slang -D SYNTHESIS rtl/lb_mbist_pkg.sv rtl/lb_mbist_bira_sub.sv rtl/lb_mbist_bira.sv --top lb_mbist_bira
+prep -top lb_mbist_bira
+
+[match lb_mbist_bira]
+gold-nomatch slot_good,slot_rank
+
+[collect lb_mbist_bira]
+group *
+
+[strategy pdr]
+use sby
+depth 4
+engine abc pdr
