@@ -59,6 +59,8 @@ matching exit status.
      - the top's pins as the classes see them
    * - ``lb_mbist_port_checks.sv``
      - concurrent assertions on the port rules
+   * - ``lb_mbist_tb_cover.sv``
+     - the cover points of the test plan
    * - ``tests/<name>.svh``
      - one test each
 
@@ -239,7 +241,8 @@ Tests
      - records staged and committed over APB while the memory serves traffic:
        two rows and two IOs, one row named twice, a column at or above C,
        entries past the memory's spares, a row entry with bits above the row
-       bits, and a later run that writes an empty record over a restored one
+       bits, one column named by both IO entries, and a later run that writes
+       an empty record over a restored one
    * - ``mb_traffic_hold``
      - requests on every port in every cycle through runs started from APB and
        from the pin: each memory is taken while the others keep serving, the
@@ -250,6 +253,203 @@ Tests
        read-only registers ignored without error, unlisted bits reading zero,
        an abort while idle, and a start pin held high through a controller
        reset that starts nothing at the release
+   * - ``mb_abort_points``
+     - aborts in both start slots, in TAKE, the spare pass, both ends of the
+       spare drain, the raw pass, ANALYSIS before, at and after the record
+       slot, the verify pass and its drain, both GIVE slots, the result slot of
+       a memory without a verify pass and the first END slot, placed from a
+       reference run of the same faults, then a controller reset in
+       mid-traffic with an APB read in the first cycle after it
+
+Cover points
+------------
+
+The cover points of the test plan are ``cover property`` statements of
+``lb_mbist_tb_cover``, which the testbench top instantiates beside the design.
+It reads no RTL signal. The reset, fail map and fail log points are taken at
+the pins: the resets, ``busy``, the functional handshakes and the APB read data
+of FAIL_MAP and LOG_COUNT. The others need what only the testbench knows, so
+the environment counts them in the interface when a run ends, and a point is
+hit in the cycle after its count moves. These events come from the model of the
+run, which the register checks hold equal to the design, and from the fault
+lists of the RAM model:
+
+* A fault class is detected when a memory's raw pass fails and every fault of
+  its macro is of that class. A fault in a spare IO column is any cell or
+  column fault at or above D, and a fault in a spare-row flop is any fault of
+  the spare-row array when the spare pass fails.
+* A program is matched by its element table against the tables of the
+  environment, with any memories and backgrounds. Any program with a pause
+  counts as a retention test.
+* An abort is placed in the phase that holds its cycle a, walked from the TAKE
+  slots of the model with the lengths of the run-length formula. An abort in a
+  start cycle does nothing, so the start class is a in s + 1 or s + 2, and the
+  end class can only be the first END slot, because busy must still be high in
+  a + 1.
+
+A reset is in mid-run when ``busy`` was high in the cycle before its
+assertion, and in mid-traffic when a functional request was accepted in that
+cycle (on any port for ``rst_n``, with ``busy`` low, and on its own port for
+``fn_rst_n``). The access after it is an APB transfer (``psel`` high) in the
+first cycle after the release of ``rst_n``, or a valid functional request in
+the first cycle after the release of ``fn_rst_n``.
+
+``make coverage`` lists every point whose name starts with ``cp_mb_`` under the
+``lb_mbist_top`` build and fails on one that was never hit. The last column
+names a test that hits the point, read from its own coverage data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 44 22
+
+   * - cover point
+     - event
+     - hit by
+   * - ``cp_mb_fault_stuck``
+     - a raw fail on a memory whose macro faults are all stuck-at cells
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_transition``
+     - the same for transition faults
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_coupling_inversion``
+     - the same for inversion coupling
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_coupling_idempotent``
+     - the same for idempotent coupling
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_coupling_state``
+     - the same for state coupling
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_address_alias``
+     - the same for address aliases
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_address_extra``
+     - the same for extra address writes
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_stuck_io``
+     - the same for stuck IOs
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_row``
+     - the same for faulty rows
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_spare_io``
+     - a raw fail on a memory whose macro faults all lie in spare IO columns
+     - ``mb_repair_random``
+   * - ``cp_mb_fault_spare_row``
+     - a spare pass fail with faults in the spare-row flops
+     - ``mb_fail_log``
+   * - ``cp_mb_fault_retention``
+     - a raw fail on a memory whose macro faults are all retention faults
+     - ``mb_fault_classes``
+   * - ``cp_mb_prog_march_c``
+     - a March C- run ends without an abort
+     - ``mb_repair_random``
+   * - ``cp_mb_prog_mats_plus``
+     - the same for MATS+
+     - ``mb_fault_classes``
+   * - ``cp_mb_prog_march_x``
+     - the same for March X
+     - ``mb_fault_classes``
+   * - ``cp_mb_prog_march_ss``
+     - the same for March SS
+     - ``mb_fault_classes``
+   * - ``cp_mb_prog_retention``
+     - the same for a program with a pause
+     - ``mb_fault_classes``
+   * - ``cp_mb_pass_spare_fail``
+     - FAIL_MAP reads a spare pass fail
+     - ``mb_fail_log``
+   * - ``cp_mb_pass_raw_fail``
+     - FAIL_MAP reads a raw pass fail
+     - ``mb_fault_classes``
+   * - ``cp_mb_pass_verify_fail``
+     - FAIL_MAP reads a verify pass fail
+     - ``mb_fail_log``
+   * - ``cp_mb_repair_rows``
+     - a memory REPAIRED with spare rows only
+     - ``mb_repair_random``
+   * - ``cp_mb_repair_ios``
+     - a memory REPAIRED with spare IOs only
+     - ``mb_repair_random``
+   * - ``cp_mb_repair_both``
+     - a memory REPAIRED with spare rows and spare IOs
+     - ``mb_repair_random``
+   * - ``cp_mb_unrepairable_no_repair``
+     - a memory UNREPAIRABLE because the analysis found no repair
+     - ``mb_fault_classes``
+   * - ``cp_mb_unrepairable_verify``
+     - a memory UNREPAIRABLE because its verify pass failed
+     - ``mb_fail_log``
+   * - ``cp_mb_log_overflow``
+     - LOG_COUNT reads an overflow count above zero
+     - ``mb_fail_log``
+   * - ``cp_mb_log_overflow_limit``
+     - LOG_COUNT reads the overflow count at 65,535
+     - ``mb_fail_log``
+   * - ``cp_mb_rst_in_run``
+     - ``rst_n`` asserted while busy
+     - ``mb_reset_cases``
+   * - ``cp_mb_rst_in_traffic``
+     - ``rst_n`` asserted while idle, just after a functional request was accepted
+     - ``mb_abort_points``
+   * - ``cp_mb_fn_rst_in_run``
+     - an ``fn_rst_n`` asserted while busy
+     - ``mb_reset_cases``
+   * - ``cp_mb_fn_rst_in_traffic``
+     - an ``fn_rst_n`` asserted just after its memory accepted a request
+     - ``mb_reset_cases``
+   * - ``cp_mb_rst_in_run_then_access``
+     - an APB transfer in the first cycle after a release of ``rst_n`` asserted in mid-run
+     - ``mb_reset_cases``
+   * - ``cp_mb_rst_in_traffic_then_access``
+     - the same after a reset asserted in mid-traffic
+     - ``mb_abort_points``
+   * - ``cp_mb_fn_rst_in_run_then_access``
+     - a functional request in the first cycle after a collar reset asserted in mid-run
+     - ``mb_reset_cases``
+   * - ``cp_mb_fn_rst_in_traffic_then_access``
+     - the same after a collar reset asserted in mid-traffic
+     - ``mb_reset_cases``
+   * - ``cp_mb_abort_start``
+     - an abort in a start slot
+     - ``mb_abort_points``
+   * - ``cp_mb_abort_take``
+     - an abort in a TAKE slot
+     - ``mb_abort_points``
+   * - ``cp_mb_abort_spare``
+     - an abort in the spare pass
+     - ``mb_abort_points``
+   * - ``cp_mb_abort_raw``
+     - an abort in the raw pass
+     - ``mb_abort_random``
+   * - ``cp_mb_abort_analysis``
+     - an abort in ANALYSIS
+     - ``mb_abort_points``
+   * - ``cp_mb_abort_verify``
+     - an abort in the verify pass
+     - ``mb_abort_points``
+   * - ``cp_mb_abort_drain``
+     - an abort in the drain after the spare or the verify pass
+     - ``mb_abort_points``
+   * - ``cp_mb_abort_give``
+     - an abort in a GIVE slot
+     - ``mb_abort_points``
+   * - ``cp_mb_abort_end``
+     - an abort in the first END slot, the last in which an abort is taken
+     - ``mb_abort_points``
+
+Code coverage
+-------------
+
+``make coverage`` checks ``lb_mbist_top`` as a build of its own, beside the
+two logic BIST builds and with the same limits: 90% of the lines and 90% of
+the branches of the files of ``rtl/lb_mbist_top.f``, over the data of the tests
+whose names start with ``mb_``. ``rtl/lb_mbist_ram.sv`` is excluded as a whole
+because the testbench compiles its fault model in its place. The waivers of
+the memory BIST in ``dv/coverage_waivers`` are the functions that only set
+localparams, which run at elaboration, and three defaults that no encoding
+reaches. ``scripts/rtl_coverage.py --builds lb_mbist_top`` checks this build
+alone and needs the data of the ``mb_`` tests only.
 
 Readings of the specification
 -----------------------------

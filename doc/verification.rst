@@ -1140,15 +1140,20 @@ Branches are the arms of ``if`` and ``case`` statements, the empty ``else`` of
 an ``if`` included. A module counts for every build whose file list contains
 it, so the unit testbenches add to both builds. Each build must reach 90% of
 its lines and 90% of its branches. Expression coverage is printed but has no
-limit. The uncovered lines and branches go to ``build/coverage/holes.txt`` and
+limit. The memory BIST (``lb_mbist_top``) is a third build, checked over its
+own tests and cover points as the Lindsborg memory BIST verification describes
+in section Code coverage. The uncovered lines and branches go to ``build/coverage/holes.txt`` and
 the annotated sources to ``build/coverage/annotated``.
 
 Exclusions are kept in ``dv/coverage_waivers``, each with its reason, and
-``make coverage`` prints them. There are three kinds:
+``make coverage`` prints them. There are four kinds:
 
-- ``section``: the assertion section at the end of every module, from
-  ```ifndef SYNTHESIS`` to ```endif``. It is not synthesized, and Verilator
-  gives property declarations line points that never count.
+- ``section``: the lines from one exact source line to the next line that
+  reads a given text. The assertion section at the end of every module, from
+  ```ifndef SYNTHESIS`` to ```endif``, is one. It is not synthesized, and
+  Verilator gives property declarations line points that never count.
+- ``file``: every point of one ``rtl/`` file, which then leaves the figures of
+  its build, for a file that a testbench replaces with a model of its own.
 - ``test``: a test of the list that writes no coverage data, because it runs
   Python, Icarus or kyupy only, builds no ``rtl/`` module (the CUT model
   self-test), or runs a script that does not pass the coverage file on to its

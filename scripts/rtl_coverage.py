@@ -11,15 +11,33 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent
-BUILDS = ("lb_field", "lb_mfg")
+BUILDS = ("lb_field", "lb_mfg", "lb_mbist_top")
 LIMIT = 90.0
 PREFIX = "cp_"
 BRANCH_ARMS = ("if", "else", "elsif", "case")
 
+# Tests and cover points of the memory BIST carry these prefixes. Every other test and cover
+# point belongs to the logic BIST builds.
+MBIST_BUILD = "lb_mbist_top"
+MBIST_TEST = "mb_"
+MBIST_POINT = "cp_mb_"
+
+
+def block(build):
+    return "mbist" if build == MBIST_BUILD else "logic"
+
+
+def test_block(name):
+    return "mbist" if name.startswith(MBIST_TEST) else "logic"
+
+
+def point_block(name):
+    return "mbist" if name.startswith(MBIST_POINT) else "logic"
+
 
 def read_waivers(root):
-    """Tests without coverage data, and rtl/ lines whose points are excluded."""
-    tests, lines, errors = {}, {}, []
+    """Tests without coverage data, rtl/ files and lines whose points are excluded."""
+    tests, files, lines, errors = {}, {}, {}, []
     path = root / "dv" / "coverage_waivers"
     for number, raw in enumerate(path.read_text(encoding="utf-8").splitlines(), 1):
         if not raw.strip() or raw.lstrip().startswith("#"):
@@ -27,7 +45,13 @@ def read_waivers(root):
         test = re.match(r"^test\s+(\S+)\s+(.+)$", raw)
         line = re.match(r'^line\s+(rtl/\S+):(\d+)\s+"([^"]+)"\s+(.+)$', raw)
         section = re.match(r'^section\s+"([^"]+)"\s+"([^"]+)"\s+(.+)$', raw)
-        if section:
+        whole = re.match(r"^file\s+(rtl/\S+)\s+(.+)$", raw)
+        if whole:
+            if not (root / whole.group(1)).is_file():
+                errors.append(f"{path.name}:{number}: {whole.group(1)} does not exist")
+                continue
+            files[whole.group(1)] = whole.group(2)
+        elif section:
             for source in sorted((root / "rtl").glob("*.sv")):
                 inside = False
                 for index, text in enumerate(source.read_text(encoding="utf-8").splitlines(), 1):
@@ -47,7 +71,7 @@ def read_waivers(root):
             lines[(file, int(number_in_file))] = reason
         else:
             errors.append(f"{path.name}:{number}: unknown waiver")
-    return tests, lines, errors
+    return tests, files, lines, errors
 
 
 def read_points(path, root):
@@ -85,7 +109,10 @@ def figure(hit, total):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--tests", type=Path, help="test build folder, build/tests by default")
+    parser.add_argument("--builds", nargs="+", choices=BUILDS, default=list(BUILDS),
+                        help="builds to check, all by default, each over its own tests")
     args = parser.parse_args()
+    blocks = {block(build) for build in args.builds}
     root = ROOT
     tests_dir = args.tests or root / "build" / "tests"
     out = root / "build" / "coverage"
@@ -93,12 +120,12 @@ def main():
     failures = []
 
     # Data of every listed test that runs a coverage build
-    no_data, waived_lines, errors = read_waivers(root)
+    no_data, waived_files, waived_lines, errors = read_waivers(root)
     failures += errors
     data = []
     for test in run_tests.parse_list(root / "dv" / "tests.list"):
         dat = tests_dir / test.name / "coverage.dat"
-        if test.name in no_data:
+        if test.name in no_data or test_block(test.name) not in blocks:
             continue
         if dat.is_file():
             data.append(str(dat))
@@ -120,11 +147,12 @@ def main():
     cover_hits = defaultdict(int)
     for keys, count in read_points(merged, root):
         file, kind, comment = keys["f"], keys.get("t"), keys.get("o", "")
-        if kind == "user" and comment.startswith(PREFIX):
+        if kind == "user" and comment.startswith(PREFIX) and point_block(comment) in blocks:
             cover_hits[(comment, f"{file}:{keys['l']}")] += count
-        elif kind == "covergroup" and keys.get("page", "").split("/")[-1].startswith(PREFIX):
+        elif kind == "covergroup" and keys.get("page", "").split("/")[-1].startswith(PREFIX) \
+                and point_block(keys["page"].split("/")[-1]) in blocks:
             cover_hits[(keys["h"], f"{file}:{keys['l']}")] += count
-        if not file.startswith("rtl/") or (file, int(keys["l"])) in waived_lines:
+        if not file.startswith("rtl/") or file in waived_files or (file, int(keys["l"])) in waived_lines:
             continue
         if kind == "line":
             for line in source_lines(keys):
@@ -142,7 +170,7 @@ def main():
             figures[offset] += count > 0
             figures[offset + 1] += 1
     members = {build: [Path(line).stem for line in (root / "rtl" / f"{build}.f").read_text().split()
-                       if line.startswith("rtl/")] for build in BUILDS}
+                       if line.startswith("rtl/") and line not in waived_files] for build in args.builds}
 
     def row(name, figures, limit=None):
         lines = percent(figures[0], figures[1])
@@ -160,7 +188,7 @@ def main():
     for name in sorted(modules):
         row(name, modules[name])
     print()
-    for build in BUILDS:
+    for build in args.builds:
         total = [sum(modules[name][i] for name in members[build] if name in modules) for i in range(6)]
         row(build, total, LIMIT)
 
@@ -171,11 +199,14 @@ def main():
     (out / "holes.txt").write_text("".join(hole + "\n" for hole in holes), encoding="utf-8")
     print(f"\n{len(holes)} holes in {out.relative_to(root)}/holes.txt, "
           f"annotated sources in {out.relative_to(root)}/annotated")
+    for file, reason in sorted(waived_files.items()):
+        print(f"waived {file} ({reason})")
     for reason in sorted(set(waived_lines.values())):
         where = sorted(f"{file}:{line}" for (file, line), text in waived_lines.items() if text == reason)
         print(f"waived {len(where)} lines ({reason}), first {where[0]}")
     for name, reason in sorted(no_data.items()):
-        print(f"no data from {name} ({reason})")
+        if test_block(name) in blocks:
+            print(f"no data from {name} ({reason})")
 
     # Cover points of the test plan
     print(f"\n{'cover point':<48} {'where':<36} count")
@@ -183,8 +214,10 @@ def main():
         print(f"{name:<48} {where:<36} {count}")
         if not count:
             failures.append(f"cover point {name} never hit")
-    if not cover_hits:
-        failures.append(f"no cover points named {PREFIX}* in the data")
+    for name in sorted(blocks):
+        if not any(point_block(point) == name for point, _ in cover_hits):
+            failures.append(f"no {name} cover points named {MBIST_POINT if name == 'mbist' else PREFIX}* "
+                            "in the data")
 
     for failure in failures:
         print(f"FAIL {failure}")

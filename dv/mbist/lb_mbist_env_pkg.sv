@@ -375,8 +375,10 @@ package lb_mbist_env_pkg;
       begin_tracking(start_cycle, prog_now, abort_at);
     endtask
 
-    // A start pin edge in cycle at, or in the next cycle when at is 0
-    task start_pin(output longint unsigned start_cycle, input longint unsigned at = 0);
+    // A start pin edge in cycle at, or in the next cycle when at is 0. An abort offset above
+    // zero works as for start_apb.
+    task start_pin(output longint unsigned start_cycle, input longint unsigned at = 0,
+                   input longint unsigned abort_offset = 0);
       lb_mbist_err_e err;
       if (at > 0) at_posedge(at);
       else @(posedge vif.clk);
@@ -384,7 +386,7 @@ package lb_mbist_env_pkg;
       vif.start = 1'b1;
       start_cycle = vif.edge_count;
       err = check_program(cfg, prog_now);
-      if (err == ERR_NONE) begin_tracking(start_cycle, prog_now, 0);
+      if (err == ERR_NONE) begin_tracking(start_cycle, prog_now, abort_offset > 0 ? start_cycle + abort_offset : 0);
       after_edge();
       vif.start = 1'b0;
       done_expected = err != ERR_NONE;
@@ -435,7 +437,128 @@ package lb_mbist_env_pkg;
       if (epoch != track_epoch) return;
       tracking = 1'b0;
       done_expected = 1'b1;
+      note_run();
     endtask
+
+    // Cover point events
+    function void note(lb_mbist_note_e which);
+      vif.notes[which]++;
+    endfunction
+
+    // A run that ended. The model has the schedule, the fails and the repair, and the fault
+    // lists say which class a fail came from.
+    function void note_run();
+      if (model.aborted) begin
+        if (model.abort_set) note(abort_phase(model.abort_cycle));
+        return;
+      end
+      note_program(model.prog);
+      for (int m = 0; m < int'(num_mems); m++) begin
+        if (!model.prog.memories[m]) continue;
+        if (model.result[m] == RESULT_REPAIRED) begin
+          case ({|model.record[m].row_valid, |model.record[m].io_valid})
+            2'b10: note(NOTE_REPAIR_ROWS);
+            2'b01: note(NOTE_REPAIR_IOS);
+            2'b11: note(NOTE_REPAIR_BOTH);
+            default: ;
+          endcase
+        end
+        if (model.result[m] == RESULT_UNREPAIRABLE) note(model.verify[m] ? NOTE_VERIFY_FAIL : NOTE_NO_REPAIR);
+        if (model.fail_raw[m]) note_faults(m);
+        if (model.fail_spare[m] && ram(m, 1'b1) != null && ram(m, 1'b1).faults.size() > 0) begin
+          note(NOTE_FAULT_SPARE_ROW);
+        end
+      end
+    endfunction
+
+    // A raw fail is credited to a class only when every fault of the macro is of that class
+    function void note_faults(int unsigned m);
+      fault_t faults[$];
+      bit one_kind;
+      bit spare_columns;
+      faults = ram(m, 1'b0).faults;
+      if (faults.size() == 0) return;
+      one_kind = 1'b1;
+      spare_columns = 1'b1;
+      foreach (faults[i]) begin
+        one_kind &= faults[i].kind == faults[0].kind;
+        spare_columns &= faults[i].kind inside {FAULT_STUCK, FAULT_STUCK_IO, FAULT_TRANSITION, FAULT_RETENTION} &&
+                         faults[i].column >= data_bits(cfg.mem[m]);
+      end
+      if (spare_columns) note(NOTE_FAULT_SPARE_IO);
+      if (!one_kind) return;
+      case (faults[0].kind)
+        FAULT_STUCK: note(NOTE_FAULT_STUCK);
+        FAULT_TRANSITION: note(NOTE_FAULT_TRANSITION);
+        FAULT_CF_INV: note(NOTE_FAULT_CF_INV);
+        FAULT_CF_ID: note(NOTE_FAULT_CF_ID);
+        FAULT_CF_STATE: note(NOTE_FAULT_CF_STATE);
+        FAULT_AF_ALIAS: note(NOTE_FAULT_AF_ALIAS);
+        FAULT_AF_EXTRA: note(NOTE_FAULT_AF_EXTRA);
+        FAULT_STUCK_IO: note(NOTE_FAULT_STUCK_IO);
+        FAULT_ROW: note(NOTE_FAULT_ROW);
+        default: note(NOTE_FAULT_RETENTION);
+      endcase
+    endfunction
+
+    function bit same_table(lb_mbist_prog_t prog, lb_mbist_prog_t known);
+      if (prog.elements != known.elements) return 1'b0;
+      for (int e = 0; e < int'(prog.elements); e++) begin
+        if (prog.element[e] != known.element[e]) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function void note_program(lb_mbist_prog_t prog);
+      if (same_table(prog, march_c(prog.memories))) note(NOTE_PROG_MARCH_C);
+      if (same_table(prog, mats_plus(prog.memories))) note(NOTE_PROG_MATS_PLUS);
+      if (same_table(prog, march_x(prog.memories))) note(NOTE_PROG_MARCH_X);
+      if (same_table(prog, march_ss(prog.memories))) note(NOTE_PROG_MARCH_SS);
+      for (int e = 0; e < int'(prog.elements); e++) begin
+        element_t element;
+        element = decode(prog.element[e]);
+        if (element.pause) begin
+          note(NOTE_PROG_RETENTION);
+          break;
+        end
+      end
+    endfunction
+
+    // Phase of the schedule that holds slot a, walked from the TAKE slots the model placed
+    function lb_mbist_note_e abort_phase(longint unsigned a);
+      lb_mbist_note_e phase;
+      phase = NOTE_ABORT_START;
+      for (int m = 0; m < int'(num_mems); m++) begin
+        lb_mbist_mem_t mem;
+        longint unsigned bound;
+        longint unsigned raw;
+        if (!model.taken[m] || a < model.take[m]) continue;
+        mem = cfg.mem[m];
+        raw = pass_length(model.prog, words(mem));
+        bound = model.take[m] + T_TAKE;
+        phase = NOTE_ABORT_END;
+        if (a < bound) return NOTE_ABORT_TAKE;
+        if (mem.spare_rows > 0) begin
+          bound += pass_length(model.prog, spare_words(mem));
+          if (a < bound) return NOTE_ABORT_SPARE;
+          bound += T_PASS;
+          if (a < bound) return NOTE_ABORT_DRAIN;
+        end
+        bound += raw;
+        if (a < bound) return NOTE_ABORT_RAW;
+        bound += T_ANALYSIS;
+        if (a < bound) return NOTE_ABORT_ANALYSIS;
+        if (model.verify[m]) begin
+          bound += raw;
+          if (a < bound) return NOTE_ABORT_VERIFY;
+          bound += T_PASS;
+          if (a < bound) return NOTE_ABORT_DRAIN;
+        end
+        bound += T_GIVE;
+        if (a < bound) return NOTE_ABORT_GIVE;
+      end
+      return phase;
+    endfunction
 
     task wait_run_end();
       while (tracking) @(posedge vif.clk);

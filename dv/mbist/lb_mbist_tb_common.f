@@ -21,5 +21,6 @@ dv/mbist/lb_mbist_tb_if.sv
 dv/mbist/lb_mbist_env_pkg.sv
 dv/mbist/lb_mbist_test_pkg.sv
 dv/mbist/lb_mbist_port_checks.sv
+dv/mbist/lb_mbist_tb_cover.sv
 dv/mbist/lb_mbist_tb_top.sv
 dv/lb_coverage_exit.cpp

@@ -1,6 +1,7 @@
 // Pins of lb_mbist_top as the testbench classes see them, sized for the largest configuration
 interface lb_mbist_tb_if;
   import lb_mbist_pkg::*;
+  import lb_mbist_tb_pkg::*;
 
   logic                                  clk;
   longint unsigned                       edge_count;
@@ -13,4 +14,7 @@ interface lb_mbist_tb_if;
   logic                                  irq;
   lb_mbist_fn_req_t  [MAX_MEMS-1:0]      fn_req;
   lb_mbist_fn_rsp_t  [MAX_MEMS-1:0]      fn_rsp;
+
+  // Counts of the testbench's own run events
+  int unsigned                           notes[NUM_NOTES];
 endinterface

@@ -32,6 +32,43 @@ package lb_mbist_tb_pkg;
     endfunction
   endclass
 
+  // Run events that only the testbench knows. The environment counts each one in the
+  // interface, and the cover module turns a change of a count into a hit.
+  typedef enum int {
+    NOTE_FAULT_STUCK,
+    NOTE_FAULT_TRANSITION,
+    NOTE_FAULT_CF_INV,
+    NOTE_FAULT_CF_ID,
+    NOTE_FAULT_CF_STATE,
+    NOTE_FAULT_AF_ALIAS,
+    NOTE_FAULT_AF_EXTRA,
+    NOTE_FAULT_STUCK_IO,
+    NOTE_FAULT_ROW,
+    NOTE_FAULT_RETENTION,
+    NOTE_FAULT_SPARE_IO,
+    NOTE_FAULT_SPARE_ROW,
+    NOTE_PROG_MARCH_C,
+    NOTE_PROG_MATS_PLUS,
+    NOTE_PROG_MARCH_X,
+    NOTE_PROG_MARCH_SS,
+    NOTE_PROG_RETENTION,
+    NOTE_REPAIR_ROWS,
+    NOTE_REPAIR_IOS,
+    NOTE_REPAIR_BOTH,
+    NOTE_NO_REPAIR,
+    NOTE_VERIFY_FAIL,
+    NOTE_ABORT_START,
+    NOTE_ABORT_TAKE,
+    NOTE_ABORT_SPARE,
+    NOTE_ABORT_RAW,
+    NOTE_ABORT_ANALYSIS,
+    NOTE_ABORT_VERIFY,
+    NOTE_ABORT_DRAIN,
+    NOTE_ABORT_GIVE,
+    NOTE_ABORT_END,
+    NUM_NOTES
+  } lb_mbist_note_e;
+
   // Expected functional access at the wrapper pins. An access accepted in the cycle after a
   // record commit may use either record, so both placements are kept.
   typedef struct {

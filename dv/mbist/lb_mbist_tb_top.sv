@@ -61,7 +61,14 @@ module lb_mbist_tb_top;
       .fn_rsp    (tb.fn_rsp[NUM_MEMS-1:0])
   );
 
+  lb_mbist_tb_cover #(
+      .NUM_MEMS(NUM_MEMS)
+  ) u_cover (
+      .tb(tb)
+  );
+
   initial begin
+    foreach (tb.notes[i]) tb.notes[i] = 0;
     tb.rst_n = 1'b1;
     tb.fn_rst_n = '1;
     tb.start = 1'b0;

@@ -18,6 +18,7 @@ package lb_mbist_test_pkg;
   `include "record_restore.svh"
   `include "traffic_hold.svh"
   `include "register_map.svh"
+  `include "abort_points.svh"
 
   function automatic lb_mbist_env create(string name, virtual lb_mbist_tb_if vif, lb_mbist_cfg_t cfg);
     case (name)
@@ -67,6 +68,10 @@ package lb_mbist_test_pkg;
       end
       "register_map": begin
         lb_mbist_register_map test = new(vif, cfg);
+        return test;
+      end
+      "abort_points": begin
+        lb_mbist_abort_points test = new(vif, cfg);
         return test;
       end
       default: return null;

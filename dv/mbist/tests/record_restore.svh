@@ -67,6 +67,14 @@ class lb_mbist_record_restore extends lb_mbist_env;
     rec.row[0] = 16'h0045;
     restore(1, rec, "row entry with bits above the row bits");
 
+    // A column named by both IO entries is skipped once, and the top spare column carries no
+    // data bit
+    rec = '0;
+    rec.io_valid = 4'b0011;
+    rec.io_col[0] = 7'd5;
+    rec.io_col[1] = 7'd5;
+    restore(1, rec, "column 5 named twice");
+
     // Memory 0 has no spare IO and memory 2 no spare at all
     rec = '0;
     rec.row_valid = 4'b0011;
