@@ -1,0 +1,485 @@
+Lindsborg memory BIST verification
+==================================
+
+The memory BIST is verified at the top level, on ``lb_mbist_top`` with the
+default memory set, against a transaction-level reference model. The model and
+the tests are written from the Lindsborg memory BIST interface specification
+alone. The testbench replaces the RAM wrapper ``lb_mbist_ram`` with a model of
+its own that injects faults and logs every access, so the operation stream is
+checked cycle for cycle at the pins named in the specification's Ports section.
+
+Testbench
+---------
+
+The testbench top is ``lb_mbist_tb_top`` in ``dv/mbist``. It is built twice
+by the test runner, once from each file list:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - file list
+     - build
+   * - ``dv/mbist/lb_mbist_tb_post.f``
+     - ``LB_MBIST_CFG_DEFAULT`` as it is, with POST at every release of
+       ``rst_n``
+   * - ``dv/mbist/lb_mbist_tb.f``
+     - the same memory set with ``post_enable`` clear, so that a test starts
+       its own runs
+
+Both lists name every memory BIST RTL file except ``rtl/lb_mbist_ram.sv``.
+A test is chosen with ``+TEST=name`` and seeded with ``+seed=n``. Every
+random choice is drawn with ``$urandom`` from that seed, so a run repeats
+exactly. A test ends with a line that reads ``PASS`` or ``FAIL`` and with a
+matching exit status.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - part
+     - job
+   * - ``lb_mbist_ram.sv``
+     - RAM wrapper with the specification's parameters and ports. Each instance
+       registers itself by ``INDEX`` and ``SPARE``, applies the faults that the
+       test gives it and logs every access with its cycle.
+   * - ``lb_mbist_fault_pkg.sv``
+     - the faulty array behind the wrapper, shared by the wrapper and the model
+   * - ``lb_mbist_model_pkg.sv``
+     - the reference model and the exhaustive repair search
+   * - ``lb_mbist_tb_pkg.sv``
+     - the functional scoreboard and the operation stream checker
+   * - ``lb_mbist_env_pkg.sv``
+     - the test environment: expected port state, run tracking, the APB4
+       requester (which can place an access phase in a given cycle), resets,
+       starts and the register checks after a run
+   * - ``lb_mbist_test_pkg.sv``
+     - the test classes and the choice of one by name
+   * - ``lb_mbist_tb_if.sv``
+     - the top's pins as the classes see them
+   * - ``lb_mbist_port_checks.sv``
+     - concurrent assertions on the port rules
+   * - ``lb_mbist_tb_cover.sv``
+     - the cover points of the test plan
+   * - ``tests/<name>.svh``
+     - one test each
+
+Cycle numbers follow the specification. The clock process counts rising edges
+before it raises ``clk``, so cycle c starts with edge c. Monitors sample at the
+falling edge, inside the cycle that they check, and drivers change their
+outputs just after a rising edge. A reset is asserted and released that way
+too, so a reset asserted after edge x is asserted in cycle x, and cycle c is
+the first cycle after a release that follows edge c.
+
+A test is a class that extends ``lb_mbist_env`` and overrides its ``body``
+task. Adding one takes a file under ``dv/mbist/tests``, its include and a case
+in ``lb_mbist_test_pkg.sv``, and a line in ``dv/tests.list``. The tests are
+classes rather than module tasks because Verilator copies a module task into
+every caller, which made the test program grow past 60 MB of C++.
+
+Reference model
+---------------
+
+The model (``lb_mbist_run_model``) follows a run slot by slot. At the start
+cycle s it decodes the program and places T_START. It then predicts one
+selected memory at a time, in index order, as the testbench reaches that
+memory's TAKE slot t. In cycle t + 6, after the last functional access and
+before the first test operation can reach the pins, the testbench copies the
+memory's two faulty arrays and hands the copies to the model. The model then
+runs the memory's spare, raw, analysis and verify phases on the copies and
+produces:
+
+* every test operation at each wrapper's pins, in cycle k + 2 for slot k, with
+  its write data,
+* the read data through the faulty arrays, the compare over C or D bits and
+  the fail vectors,
+* the fail log (first 8 entries, overflow count stopping at 65,535),
+  SPARE_FAIL and FAIL_MAP,
+* the analysis by the specification's sub-analyzer rule, the repair record
+  and the result of the memory,
+* the TAKE and GIVE slots and, at the end, the cycle in which ``busy`` falls.
+
+The model's schedule must agree with the run-length formula, which the model
+package also computes directly, so the test checks them against each other as
+well as against the design. An abort in cycle a is known to the model from the
+start. It issues no operation in a slot after a and writes no record or result
+after a.
+
+The analysis is checked by an independent search. For the failing cells that
+the raw pass saw, over every physical column, it branches on the first cell
+that is still uncovered: any repair must replace that cell's row or name its
+column. With at most 8 good spare rows and spare IOs this visits every minimal
+repair in at most 256 branches. A repair must be found exactly when the search
+finds one, it must use as few spares as the search needs, and the record must
+cover every failing cell.
+
+Fault model
+-----------
+
+Faults are listed per wrapper, by memory index and SPARE, and act from a given
+cycle on (a fault can appear in the middle of a run). A word is C bits wide, so
+spare IO columns and spare-row flops take faults like any other cell.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - fault
+     - behaviour
+   * - stuck-at
+     - a cell always holds its value
+   * - transition
+     - a cell cannot rise, or cannot fall
+   * - inversion coupling
+     - a rising (or falling) aggressor inverts its victim
+   * - idempotent coupling
+     - a rising (or falling) aggressor sets its victim to a value
+   * - state coupling
+     - while the aggressor holds a given value, the victim holds a given value
+   * - address alias
+     - an address reaches the word of another address instead of its own
+   * - extra address
+     - a write to an address also writes another word
+   * - stuck IO
+     - a column holds its value in every word
+   * - faulty row
+     - every cell of a range of words holds a value
+   * - retention
+     - a cell falls to a value once it has gone a given number of cycles
+       without a write
+
+Stuck cells are applied on every write and read. Coupling takes effect on the
+write that moves the aggressor, and retention is evaluated when the word is
+next accessed, from the cycle of its last write.
+
+Checks
+------
+
+The stream checker compares every access logged by a wrapper with the model.
+An access in a cycle for which the model expects a test operation must match
+it in write enable, address and write data. Any other access must be the oldest
+functional request of that memory, placed by the record that the collar holds.
+An expected operation that does not appear is an error.
+
+The functional scoreboard takes a request when ``valid`` and ``ready`` are both
+high. A read must return, in exactly FN_READ_LAT cycles, the last word written
+to that address, with the data bits at and above D reading zero. ``rvalid``
+must be low in every other cycle. The scoreboard forgets a memory's contents
+when a test takes the memory or a new record moves its words, and the writes
+in flight when its collar is reset.
+
+``ready`` is checked every cycle: low while the collar is reset and in the
+first cycle after, from t + 2 to g + 1 for TAKE slot t and GIVE slot g, and
+with POST enabled from the first edge after the assertion of ``rst_n`` until
+one cycle after the POST ends. It must be high at all other times. ``busy`` must be high in cycles s + 1 to s + T only, and
+``irq`` must equal DONE and IRQ_EN as the register writes and run ends set
+them. The port assertions cover PREADY, ``busy`` in reset, ``irq`` never high
+while busy, ``ready`` in and just after a collar reset, and ``rvalid`` only
+FN_READ_LAT cycles after an accepted read.
+
+After every run the test reads STATUS, RESULT, SPARE_FAIL, FAIL_MAP,
+LOG_COUNT, every log entry and the record of every memory over APB and
+compares them with the model.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - test
+     - what it checks
+   * - ``mb_post_default``
+     - POST of the reset program after reset on a fault-free memory set: the
+       23,994-cycle run, 23,920 operations at the pins cycle for cycle, every
+       memory PASS, the reset values of CONFIG, PROG and the element table read
+       in POST's start cycle and during the run, functional requests offered
+       throughout and refused until one cycle after the POST, DONE and
+       ``irq`` with IRQ_EN, then random traffic on every memory
+   * - ``mb_fault_classes``
+     - each fault class on memory 2, run by algorithms that detect it in theory
+       and by one that misses it: stuck-at, transition (MATS+ misses a cell
+       that cannot fall), inversion, idempotent and state coupling (MATS+ and
+       March X miss the cases chosen), address decoder, stuck IO, faulty row,
+       and retention (found only by a pause longer than the cell holds)
+   * - ``mb_repair_random``
+     - two-IO repairs with adjacent and distant columns (design review MB2),
+       failing spare IO columns used and unused and failing spare rows (MB3),
+       repeated runs with and without a new row fault (MB1), then random maps
+       on memories 0 and 1 at and beyond the spare counts. Every repaired
+       memory then serves random traffic, half of it in its replaced rows.
+   * - ``mb_run_length``
+     - the length of runs with 1 and 16 elements, pauses from 1 to 5,000
+       cycles, 1 to 4 backgrounds, row-fast and column-fast, up and down
+       orders, memory subsets, a start from the pin, and a run with one verify
+       pass. The address order example of the specification is checked on the
+       model first.
+   * - ``mb_fail_log``
+     - a partly filled log, fails in the spare, raw and verify passes of one
+       run (the verify fault appears after the raw pass), and an overflow count
+       that stops at 65,535
+   * - ``mb_config_errors``
+     - every configuration error code, the lowest of several, elements past
+       ELEMENTS left unchecked, a refused start leaving RESULT and FAIL_MAP as
+       they were
+   * - ``mb_start_collisions``
+     - APB and pin starts while busy, program and record writes while busy
+       (design review MB5, at random points), START with ABORT while idle, pin
+       and APB starts in one cycle, a program write in the start cycle, and an
+       abort in the last busy cycle
+   * - ``mb_abort_random``
+     - aborts at random cycles of a two-memory run with and without a verify
+       pass, then traffic on the memories given back
+   * - ``mb_reset_cases``
+     - a controller reset in the raw pass of a repaired memory while the other
+       memories serve traffic (design review MB4), an APB read and functional
+       requests in the first cycle after the release, controller and collar
+       resets in mid-traffic, and a collar reset of a memory that the run is
+       not testing
+   * - ``mb_record_restore``
+     - records staged and committed over APB while the memory serves traffic:
+       two rows and two IOs, one row named twice, a column at or above C,
+       entries past the memory's spares, a row entry with bits above the row
+       bits, one column named by both IO entries, and a later run that writes
+       an empty record over a restored one
+   * - ``mb_traffic_hold``
+     - requests on every port in every cycle through runs started from APB and
+       from the pin: each memory is taken while the others keep serving, the
+       requests accepted before ``ready`` falls complete before the first test
+       operation, and nothing is lost or reordered
+   * - ``mb_register_map``
+     - refused accesses (addresses not listed, partial strobes), writes to
+       read-only registers ignored without error, unlisted bits reading zero,
+       an abort while idle, and a start pin held high through a controller
+       reset that starts nothing at the release
+   * - ``mb_abort_points``
+     - aborts in both start slots, in TAKE, the spare pass, both ends of the
+       spare drain, the raw pass, ANALYSIS before, at and after the record
+       slot, the verify pass and its drain, both GIVE slots, the result slot of
+       a memory without a verify pass and the first END slot, placed from a
+       reference run of the same faults, then a controller reset in
+       mid-traffic with an APB read in the first cycle after it
+
+Cover points
+------------
+
+The cover points of the test plan are ``cover property`` statements of
+``lb_mbist_tb_cover``, which the testbench top instantiates beside the design.
+It reads no RTL signal. The reset, fail map and fail log points are taken at
+the pins: the resets, ``busy``, the functional handshakes and the APB read data
+of FAIL_MAP and LOG_COUNT. The others need what only the testbench knows, so
+the environment counts them in the interface when a run ends, and a point is
+hit in the cycle after its count moves. These events come from the model of the
+run, which the register checks hold equal to the design, and from the fault
+lists of the RAM model:
+
+* A fault class is detected when a memory's raw pass fails and every fault of
+  its macro is of that class. A fault in a spare IO column is any cell or
+  column fault at or above D, and a fault in a spare-row flop is any fault of
+  the spare-row array when the spare pass fails.
+* A program is matched by its element table against the tables of the
+  environment, with any memories and backgrounds. Any program with a pause
+  counts as a retention test.
+* An abort is placed in the phase that holds its cycle a, walked from the TAKE
+  slots of the model with the lengths of the run-length formula. An abort in a
+  start cycle does nothing, so the start class is a in s + 1 or s + 2, and the
+  end class can only be the first END slot, because busy must still be high in
+  a + 1.
+
+A reset is in mid-run when ``busy`` was high in the cycle before its
+assertion, and in mid-traffic when a functional request was accepted in that
+cycle (on any port for ``rst_n``, with ``busy`` low, and on its own port for
+``fn_rst_n``). The access after it is an APB transfer (``psel`` high) in the
+first cycle after the release of ``rst_n``, or a valid functional request in
+the first cycle after the release of ``fn_rst_n``.
+
+``make coverage`` lists every point whose name starts with ``cp_mb_`` under the
+``lb_mbist_top`` build and fails on one that was never hit. The last column
+names a test that hits the point, read from its own coverage data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 44 22
+
+   * - cover point
+     - event
+     - hit by
+   * - ``cp_mb_fault_stuck``
+     - a raw fail on a memory whose macro faults are all stuck-at cells
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_transition``
+     - the same for transition faults
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_coupling_inversion``
+     - the same for inversion coupling
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_coupling_idempotent``
+     - the same for idempotent coupling
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_coupling_state``
+     - the same for state coupling
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_address_alias``
+     - the same for address aliases
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_address_extra``
+     - the same for extra address writes
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_stuck_io``
+     - the same for stuck IOs
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_row``
+     - the same for faulty rows
+     - ``mb_fault_classes``
+   * - ``cp_mb_fault_spare_io``
+     - a raw fail on a memory whose macro faults all lie in spare IO columns
+     - ``mb_repair_random``
+   * - ``cp_mb_fault_spare_row``
+     - a spare pass fail with faults in the spare-row flops
+     - ``mb_fail_log``
+   * - ``cp_mb_fault_retention``
+     - a raw fail on a memory whose macro faults are all retention faults
+     - ``mb_fault_classes``
+   * - ``cp_mb_prog_march_c``
+     - a March C- run ends without an abort
+     - ``mb_repair_random``
+   * - ``cp_mb_prog_mats_plus``
+     - the same for MATS+
+     - ``mb_fault_classes``
+   * - ``cp_mb_prog_march_x``
+     - the same for March X
+     - ``mb_fault_classes``
+   * - ``cp_mb_prog_march_ss``
+     - the same for March SS
+     - ``mb_fault_classes``
+   * - ``cp_mb_prog_retention``
+     - the same for a program with a pause
+     - ``mb_fault_classes``
+   * - ``cp_mb_pass_spare_fail``
+     - FAIL_MAP reads a spare pass fail
+     - ``mb_fail_log``
+   * - ``cp_mb_pass_raw_fail``
+     - FAIL_MAP reads a raw pass fail
+     - ``mb_fault_classes``
+   * - ``cp_mb_pass_verify_fail``
+     - FAIL_MAP reads a verify pass fail
+     - ``mb_fail_log``
+   * - ``cp_mb_repair_rows``
+     - a memory REPAIRED with spare rows only
+     - ``mb_repair_random``
+   * - ``cp_mb_repair_ios``
+     - a memory REPAIRED with spare IOs only
+     - ``mb_repair_random``
+   * - ``cp_mb_repair_both``
+     - a memory REPAIRED with spare rows and spare IOs
+     - ``mb_repair_random``
+   * - ``cp_mb_unrepairable_no_repair``
+     - a memory UNREPAIRABLE because the analysis found no repair
+     - ``mb_fault_classes``
+   * - ``cp_mb_unrepairable_verify``
+     - a memory UNREPAIRABLE because its verify pass failed
+     - ``mb_fail_log``
+   * - ``cp_mb_log_overflow``
+     - LOG_COUNT reads an overflow count above zero
+     - ``mb_fail_log``
+   * - ``cp_mb_log_overflow_limit``
+     - LOG_COUNT reads the overflow count at 65,535
+     - ``mb_fail_log``
+   * - ``cp_mb_rst_in_run``
+     - ``rst_n`` asserted while busy
+     - ``mb_reset_cases``
+   * - ``cp_mb_rst_in_traffic``
+     - ``rst_n`` asserted while idle, just after a functional request was accepted
+     - ``mb_abort_points``
+   * - ``cp_mb_fn_rst_in_run``
+     - an ``fn_rst_n`` asserted while busy
+     - ``mb_reset_cases``
+   * - ``cp_mb_fn_rst_in_traffic``
+     - an ``fn_rst_n`` asserted just after its memory accepted a request
+     - ``mb_reset_cases``
+   * - ``cp_mb_rst_in_run_then_access``
+     - an APB transfer in the first cycle after a release of ``rst_n`` asserted in mid-run
+     - ``mb_reset_cases``
+   * - ``cp_mb_rst_in_traffic_then_access``
+     - the same after a reset asserted in mid-traffic
+     - ``mb_abort_points``
+   * - ``cp_mb_fn_rst_in_run_then_access``
+     - a functional request in the first cycle after a collar reset asserted in mid-run
+     - ``mb_reset_cases``
+   * - ``cp_mb_fn_rst_in_traffic_then_access``
+     - the same after a collar reset asserted in mid-traffic
+     - ``mb_reset_cases``
+   * - ``cp_mb_abort_start``
+     - an abort in a start slot
+     - ``mb_abort_points``
+   * - ``cp_mb_abort_take``
+     - an abort in a TAKE slot
+     - ``mb_abort_points``
+   * - ``cp_mb_abort_spare``
+     - an abort in the spare pass
+     - ``mb_abort_points``
+   * - ``cp_mb_abort_raw``
+     - an abort in the raw pass
+     - ``mb_abort_random``
+   * - ``cp_mb_abort_analysis``
+     - an abort in ANALYSIS
+     - ``mb_abort_points``
+   * - ``cp_mb_abort_verify``
+     - an abort in the verify pass
+     - ``mb_abort_points``
+   * - ``cp_mb_abort_drain``
+     - an abort in the drain after the spare or the verify pass
+     - ``mb_abort_points``
+   * - ``cp_mb_abort_give``
+     - an abort in a GIVE slot
+     - ``mb_abort_points``
+   * - ``cp_mb_abort_end``
+     - an abort in the first END slot, the last in which an abort is taken
+     - ``mb_abort_points``
+
+Code coverage
+-------------
+
+``make coverage`` checks ``lb_mbist_top`` as a build of its own, beside the
+two logic BIST builds and with the same limits: 90% of the lines and 90% of
+the branches of the files of ``rtl/lb_mbist_top.f``, over the data of the tests
+whose names start with ``mb_``. ``rtl/lb_mbist_ram.sv`` is excluded as a whole
+because the testbench compiles its fault model in its place. The waivers of
+the memory BIST in ``dv/coverage_waivers`` are the functions that only set
+localparams, which run at elaboration, and three defaults that no encoding
+reaches. ``scripts/rtl_coverage.py --builds lb_mbist_top`` checks this build
+alone and needs the data of the ``mb_`` tests only.
+
+Readings of the specification
+-----------------------------
+
+Every cycle that the testbench checks is given by the specification. Three
+rules are worth naming because they are easy to miss.
+
+* A functional request reaches its wrapper in the cycle after it is accepted,
+  and an access accepted in the cycle after a record commit may use either
+  record, so the scoreboard keeps both placements for it.
+* A memory taken at an abort in cycle a is given back in slot a + T_PASS + 1,
+  so its ``ready`` rises in cycle a + T_PASS + 3.
+* After a controller reset asserted in cycle x, the memory under test is
+  ready again from cycle x + 1, and the testbench leaves cycle x itself
+  unchecked because the reset arrives in the middle of it. A test operation
+  that is at the wrapper pins in cycle x still reaches the RAM, because the
+  collar is not reset. Later operations must not appear.
+
+What is not checked
+-------------------
+
+* Contents after a collar reset of the memory under test in mid-run, because
+  the specification leaves the dropped operations to the collar's pipeline.
+* A record commit in the cycle of a pin start. The specification's Registers
+  section refuses record writes in a start cycle, and its table of requests
+  that meet takes the commit, so the case waits for that to be settled.
+* The ABORTED and PIN_REFUSED bits after a start that fails the configuration
+  check, which the specification's Start section does not settle.
+* Configurations other than the default memory set, such as 8 memories or 4
+  spare rows and 4 spare IOs, because both builds use ``LB_MBIST_CFG_DEFAULT``.
+  The model and the repair search take any configuration.
+* Pauses longer than 5,000 cycles, to keep the suite short.
+* Anything only a 4-state simulation shows, because Verilator is 2-state.
