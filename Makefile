@@ -158,7 +158,8 @@ netlist-check: netlist
 xreach: netlist
 	$(PYTHON) dv/netlist/xreach.py
 
-# POST weight sets and schedule chosen on the CUT netlist, a committed case file
+# CUT scan stitching, POST weight sets and schedule chosen on the CUT netlist, committed
+# as the plan package of the CUT and a case file
 .PHONY: weights
 weights: netlist
 	$(PYTHON) dv/program/select_weights.py

@@ -1,3 +1,4 @@
+dv/cut/lb_tb_cut_plan_pkg.sv
 dv/cut/lb_tb_cut_pkg.sv
 dv/cut/lb_tb_scan_ff.sv
 dv/cut/lb_tb_scan_chain.sv

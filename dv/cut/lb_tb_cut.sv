@@ -1,9 +1,9 @@
 // Testbench CUT: the controller of a closed-loop neurostimulator, built from
 // lb_tb_scan_ff cells in 32 scan chains. The flops sit in one lb_tb_scan_chain
 // per chain, and the block modules are next-state functions of packed register
-// groups that are cut out of the chains by the plan in lb_tb_cut_pkg. Chains
-// 0 to 21 run on the gated core clock and chains 22 to 31 on the gated
-// half-rate clock, and the scan-output gate holds every logic input at zero.
+// groups. The groups form one state vector, and the generated plan in
+// lb_tb_cut_plan_pkg places every state bit on a chain, the core chains first.
+// The scan-output gate holds every logic input at zero.
 // The request struct carries the asynchronous reset next to synchronous controls
 /* verilator lint_off SYNCASYNCNET */
 module lb_tb_cut
@@ -21,6 +21,10 @@ module lb_tb_cut
   // Clocks
   logic                                                         core_clk;
   logic                                                         half_clk;
+
+  // Register groups as one state vector, indexed by the plan
+  logic                 [     NUM_CELLS-1:0]                    state_q;
+  logic                 [     NUM_CELLS-1:0]                    state_d;
 
   // Cells, as a chain by cell array (unused cells tied to zero)
   logic                 [    NUM_CHAINS-1:0][MAX_CHAIN_LEN-1:0] cell_d;
@@ -175,6 +179,18 @@ module lb_tb_cut
         .so     (cut_so[c])
     );
 
+    localparam logic [lb_tb_cut_plan_pkg::CHAIN_RUNS_W-1:0] RUNS = lb_tb_cut_plan_pkg::chain_runs(c);
+
+    for (genvar r = 0; r < chain_num_runs(c); r++) begin : gen_run
+      localparam logic [RUN_W-1:0] RUN = RUNS[r*RUN_W+:RUN_W];
+      localparam int unsigned FIRST = run_cell(RUN);
+      localparam int unsigned STATE_BIT = run_state(RUN);
+      localparam int unsigned RUN_LENGTH = run_length(RUN);
+
+      assign state_q[STATE_BIT+:RUN_LENGTH] = func_q[c][FIRST+:RUN_LENGTH];
+      assign cell_d[c][FIRST+:RUN_LENGTH] = state_d[STATE_BIT+:RUN_LENGTH];
+    end
+
     if (LENGTH < MAX_CHAIN_LEN) begin : gen_unused
       assign cell_q[c][MAX_CHAIN_LEN-1:LENGTH] = '0;
       assign func_q[c][MAX_CHAIN_LEN-1:LENGTH] = '0;
@@ -182,84 +198,30 @@ module lb_tb_cut
     end
   end
 
-  // Chain plan, scan output end first (must match chain_length)
-  assign {port_q, system_q} = func_q[0][chain_length(0)-1:0];
-  assign cell_d[0][chain_length(0)-1:0] = {port_d, system_d};
+  // State vector, the top bit first. The input registers hold their scanned value.
+  assign {
+    bins_q, house_q, stream_half_q, queue_q, event_q, cfg_half_q, tx_q, exec_q, command_q,
+    rx_q, half_in_q, program_q, wave_out_q, wave_read_q, core_in_q, stream_q, posture_q,
+    safety_q, electrode_q, timer_q[3], timer_q[2], stim_log_q, timer_q[1], timer_q[0], stim_q,
+    recorder_q, log_q, detect_q, product_q, mac_q,
+    sense_q[7], channel_cfg_q[7], sense_q[6], channel_cfg_q[6],
+    sense_q[5], channel_cfg_q[5], sense_q[4], channel_cfg_q[4],
+    sense_q[3], channel_cfg_q[3], sense_q[2], channel_cfg_q[2],
+    sense_q[1], channel_cfg_q[1], sense_q[0], channel_cfg_q[0],
+    match_q, port_q, system_q
+  } = state_q;
 
-  assign match_q = func_q[1][chain_length(1)-1:0];
-  assign cell_d[1][chain_length(1)-1:0] = match_d;
-
-  for (genvar k = 0; k < NUM_SENSE; k++) begin : gen_sense_chain
-    assign {sense_q[k], channel_cfg_q[k]} = func_q[2+k][chain_length(2+k)-1:0];
-    assign cell_d[2+k][chain_length(2+k)-1:0] = {sense_d[k], channel_cfg_d[k]};
-  end
-
-  assign mac_q = func_q[10][chain_length(10)-1:0];
-  assign cell_d[10][chain_length(10)-1:0] = mac_d;
-
-  assign product_q = func_q[11][chain_length(11)-1:0];
-  assign cell_d[11][chain_length(11)-1:0] = product_d;
-
-  assign detect_q = func_q[12][chain_length(12)-1:0];
-  assign cell_d[12][chain_length(12)-1:0] = detect_d;
-
-  assign log_q = func_q[13][chain_length(13)-1:0];
-  assign cell_d[13][chain_length(13)-1:0] = log_d;
-
-  assign recorder_q = func_q[14][chain_length(14)-1:0];
-  assign cell_d[14][chain_length(14)-1:0] = recorder_d;
-
-  assign {timer_q[1], timer_q[0], stim_q} = func_q[15][chain_length(15)-1:0];
-  assign cell_d[15][chain_length(15)-1:0] = {timer_d[1], timer_d[0], stim_d};
-
-  assign {electrode_q[2:0], timer_q[3], timer_q[2], stim_log_q} = func_q[16][chain_length(16)-1:0];
-  assign cell_d[16][chain_length(16)-1:0] = {electrode_d[2:0], timer_d[3], timer_d[2], stim_log_d};
-
-  assign electrode_q[7:3] = func_q[17][chain_length(17)-1:0];
-  assign cell_d[17][chain_length(17)-1:0] = electrode_d[7:3];
-
-  assign {posture_q, safety_q} = func_q[18][chain_length(18)-1:0];
-  assign cell_d[18][chain_length(18)-1:0] = {posture_d, safety_d};
-
-  assign stream_q = func_q[19][chain_length(19)-1:0];
-  assign cell_d[19][chain_length(19)-1:0] = stream_d;
-
-  // Input registers hold their scanned value
-  assign {wave_read_q, core_in_q} = func_q[20][chain_length(20)-1:0];
-  assign cell_d[20][chain_length(20)-1:0] = {wave_read_d, core_in_q};
-
-  assign {program_q, wave_out_q} = func_q[21][chain_length(21)-1:0];
-  assign cell_d[21][chain_length(21)-1:0] = {program_d, wave_out_d};
-
-  assign {rx_q, half_in_q} = func_q[22][chain_length(22)-1:0];
-  assign cell_d[22][chain_length(22)-1:0] = {rx_d, half_in_q};
-
-  assign command_q = func_q[23][chain_length(23)-1:0];
-  assign cell_d[23][chain_length(23)-1:0] = command_d;
-
-  assign {tx_q, exec_q} = func_q[24][chain_length(24)-1:0];
-  assign cell_d[24][chain_length(24)-1:0] = {tx_d, exec_d};
-
-  assign cfg_half_q = func_q[25][chain_length(25)-1:0];
-  assign cell_d[25][chain_length(25)-1:0] = cfg_half_d;
-
-  assign event_q[5:0] = func_q[26][chain_length(26)-1:0];
-  assign cell_d[26][chain_length(26)-1:0] = event_d[5:0];
-
-  assign event_q[10:6] = func_q[27][chain_length(27)-1:0];
-  assign cell_d[27][chain_length(27)-1:0] = event_d[10:6];
-
-  assign {queue_q, event_q[15:11]} = func_q[28][chain_length(28)-1:0];
-  assign cell_d[28][chain_length(28)-1:0] = {queue_d, event_d[15:11]};
-
-  assign stream_half_q = func_q[29][chain_length(29)-1:0];
-  assign cell_d[29][chain_length(29)-1:0] = stream_half_d;
-
-  assign house_q = func_q[30][chain_length(30)-1:0];
-  assign cell_d[30][chain_length(30)-1:0] = house_d;
-
-  assign bins_q = func_q[31][chain_length(31)-1:0];
-  assign cell_d[31][chain_length(31)-1:0] = bins_d;
+  assign state_d = {
+    bins_d, house_d, stream_half_d, queue_d, event_d, cfg_half_d, tx_d, exec_d, command_d,
+    rx_d, half_in_q, program_d, wave_out_d, wave_read_d, core_in_q, stream_d, posture_d,
+    safety_d, electrode_d, timer_d[3], timer_d[2], stim_log_d, timer_d[1], timer_d[0], stim_d,
+    recorder_d, log_d, detect_d, product_d, mac_d,
+    sense_d[7], channel_cfg_d[7], sense_d[6], channel_cfg_d[6],
+    sense_d[5], channel_cfg_d[5], sense_d[4], channel_cfg_d[4],
+    sense_d[3], channel_cfg_d[3], sense_d[2], channel_cfg_d[2],
+    sense_d[1], channel_cfg_d[1], sense_d[0], channel_cfg_d[0],
+    match_d, port_d, system_d
+  };
 
   // Status words read by the host link
   assign record_entry = recorder_q.entry;

@@ -606,50 +606,67 @@ package lb_tb_cut_pkg;
   // Detection histogram, one bin per hour
   typedef logic [NUM_HOURS-1:0][BIN_W-1:0] lb_tb_bins_t;
 
-  // Scan chain plan, listed from the scan output end. Chains 0 to 21 are in the
-  // core domain and chains 22 to 31 in the half-rate domain.
+  // Scan chain plan. The plan package lists the state bit of every cell, with the core
+  // chains first. State bits number the register groups in the order of lb_tb_cut.
   // The chain facts are exported for the testbenches
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned NUM_CORE_CHAINS = 22;
-  localparam logic [lb_pkg::NUM_CHAINS-1:0] CHAIN_DOMAIN = 32'hFFC0_0000;
-  localparam logic [lb_pkg::NUM_CHAINS-1:0] X_SOURCE_CHAINS = 32'h0030_0000;
+  localparam int unsigned NUM_CORE_CHAINS = lb_tb_cut_plan_pkg::NUM_CORE_CHAINS;
+  localparam logic [lb_pkg::NUM_CHAINS-1:0] CHAIN_DOMAIN = lb_tb_cut_plan_pkg::CHAIN_DOMAIN;
+  localparam logic [lb_pkg::NUM_CHAINS-1:0] X_SOURCE_CHAINS = lb_tb_cut_plan_pkg::X_SOURCE_CHAINS;
+
+  // Core register groups, the bottom of the state vector
+  localparam int unsigned NUM_CORE_CELLS =
+      $bits(lb_tb_cfg_system_t) + $bits(lb_tb_core_port_t) + $bits(lb_tb_cfg_match_t) +
+      NUM_SENSE * ($bits(lb_tb_sense_channel_t) + $bits(lb_tb_cfg_channel_t)) +
+      $bits(lb_tb_mac_t) + $bits(lb_tb_product_t) + $bits(lb_tb_detect_t) +
+      $bits(lb_tb_event_log_t) + $bits(lb_tb_recorder_t) +
+      NUM_PROGRAMS * ($bits(lb_tb_stim_program_t) + $bits(lb_tb_program_t)) +
+      $bits(lb_tb_stim_t) + $bits(lb_tb_stim_log_t) + NUM_ELECTRODES * $bits(lb_tb_electrode_t) +
+      $bits(lb_tb_posture_t) + $bits(lb_tb_safety_t) + $bits(lb_tb_stream_t) +
+      $bits(lb_tb_wave_read_t) + $bits(lb_tb_wave_out_t) + $bits(lb_tb_core_in_t);
+
+  // The plan is flat, because Icarus has no packed array parameters. A run places
+  // consecutive state bits on consecutive cells of one chain.
+  localparam int unsigned RUN_W = lb_tb_cut_plan_pkg::RUN_W;
 
   function automatic int unsigned chain_length(int unsigned chain);
-    case (chain)
-      0: return $bits(lb_tb_core_port_t) + $bits(lb_tb_cfg_system_t);
-      1: return $bits(lb_tb_cfg_match_t);
-      2, 3, 4, 5, 6, 7, 8, 9: return $bits(lb_tb_sense_channel_t) + $bits(lb_tb_cfg_channel_t);
-      10: return $bits(lb_tb_mac_t);
-      11: return $bits(lb_tb_product_t);
-      12: return $bits(lb_tb_detect_t);
-      13: return $bits(lb_tb_event_log_t);
-      14: return $bits(lb_tb_recorder_t);
-      15: return 2 * $bits(lb_tb_stim_program_t) + $bits(lb_tb_stim_t);
-      16:
-      return 3 * $bits(
-          lb_tb_electrode_t
-      ) + 2 * $bits(
-          lb_tb_stim_program_t
-      ) + $bits(
-          lb_tb_stim_log_t
-      );
-      17: return 5 * $bits(lb_tb_electrode_t);
-      18: return $bits(lb_tb_posture_t) + $bits(lb_tb_safety_t);
-      19: return $bits(lb_tb_stream_t);
-      20: return $bits(lb_tb_wave_read_t) + $bits(lb_tb_core_in_t);
-      21: return NUM_PROGRAMS * $bits(lb_tb_program_t) + $bits(lb_tb_wave_out_t);
-      22: return $bits(lb_tb_rx_t) + $bits(lb_tb_half_in_t);
-      23: return NUM_COMMANDS * $bits(lb_tb_command_t);
-      24: return $bits(lb_tb_tx_t) + $bits(lb_tb_exec_t);
-      25: return $bits(lb_tb_cfg_half_t);
-      26: return 6 * $bits(lb_tb_event_t);
-      27: return 5 * $bits(lb_tb_event_t);
-      28: return $bits(lb_tb_event_queue_t) + 5 * $bits(lb_tb_event_t);
-      29: return $bits(lb_tb_stream_half_t);
-      30: return $bits(lb_tb_house_t);
-      31: return $bits(lb_tb_bins_t);
-      default: return 0;
-    endcase
+    if (chain >= lb_pkg::NUM_CHAINS) return 0;
+    return int'(lb_tb_cut_plan_pkg::CHAIN_LENGTHS[chain*lb_pkg::LEN_W+:lb_pkg::LEN_W]);
+  endfunction
+
+  function automatic int unsigned chain_num_runs(int unsigned chain);
+    return int'(lb_tb_cut_plan_pkg::CHAIN_NUM_RUNS[chain*lb_pkg::LEN_W+:lb_pkg::LEN_W]);
+  endfunction
+
+  // Run fields: first cell, first state bit, length. Each function reads one field.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned run_cell(logic [RUN_W-1:0] run);
+    return int'(run[RUN_W-1-:8]);
+  endfunction
+
+  function automatic int unsigned run_state(logic [RUN_W-1:0] run);
+    return int'(run[lb_pkg::LEN_W+:13]);
+  endfunction
+
+  function automatic int unsigned run_length(logic [RUN_W-1:0] run);
+    return int'(run[lb_pkg::LEN_W-1:0]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // State bit of one cell, by a search of its chain's runs
+  function automatic int unsigned plan_cell(int unsigned chain, int unsigned index);
+    logic [lb_tb_cut_plan_pkg::CHAIN_RUNS_W-1:0] runs;
+    logic [RUN_W-1:0] run;
+    int unsigned state_bit;
+    runs = lb_tb_cut_plan_pkg::chain_runs(chain);
+    state_bit = 0;
+    for (int unsigned r = 0; r < chain_num_runs(chain); r++) begin
+      run = runs[r*RUN_W+:RUN_W];
+      if (index >= run_cell(run)) begin
+        state_bit = run_state(run) + index - run_cell(run);
+      end
+    end
+    return state_bit;
   endfunction
 
   function automatic int unsigned cell_total();
@@ -718,8 +735,26 @@ package lb_tb_cut_pkg;
     return value;
   endfunction
 
+  // The system configuration is at the bottom of the state vector
   function automatic logic [lb_pkg::MAX_CHAIN_LEN-1:0] chain_reset(int unsigned chain);
-    return (chain == 0) ? lb_pkg::MAX_CHAIN_LEN'(system_reset()) : '0;
+    logic [lb_tb_cut_plan_pkg::CHAIN_RUNS_W-1:0] runs;
+    logic [RUN_W-1:0] run;
+    lb_tb_cfg_system_t system;
+    logic [lb_pkg::MAX_CHAIN_LEN-1:0] value;
+    int unsigned state_bit;
+    runs = lb_tb_cut_plan_pkg::chain_runs(chain);
+    system = system_reset();
+    value = '0;
+    for (int unsigned r = 0; r < chain_num_runs(chain); r++) begin
+      run = runs[r*RUN_W+:RUN_W];
+      state_bit = run_state(run);
+      for (int unsigned i = 0; i < run_length(run); i++) begin
+        if (state_bit + i < $bits(system)) begin
+          value[run_cell(run)+i] = system[state_bit+i];
+        end
+      end
+    end
+    return value;
   endfunction
 
 `ifndef SYNTHESIS

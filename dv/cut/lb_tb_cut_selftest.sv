@@ -131,6 +131,27 @@ module lb_tb_cut_selftest;
     return changed;
   endfunction
 
+  // Every state bit on exactly one cell, and on a chain of its own domain
+  task automatic check_plan();
+    logic [NUM_CELLS-1:0] placed;
+    int unsigned repeated = 0;
+    int unsigned misplaced = 0;
+
+    placed = '0;
+    for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
+      for (int unsigned i = 0; i < chain_length(c); i++) begin
+        if (plan_cell(c, i) >= NUM_CELLS || placed[plan_cell(c, i)]) begin
+          repeated++;
+        end else begin
+          placed[plan_cell(c, i)] = 1'b1;
+        end
+        if ((plan_cell(c, i) >= NUM_CORE_CELLS) != CHAIN_DOMAIN[c]) misplaced++;
+      end
+    end
+    check(repeated == 0 && &placed, $sformatf("plan: %0d cells repeated or out of range", repeated));
+    check(misplaced == 0, $sformatf("plan: %0d cells on a chain of the other domain", misplaced));
+  endtask
+
   // Package facts
   task automatic check_package();
     int unsigned total = 0;
@@ -149,8 +170,9 @@ module lb_tb_cut_selftest;
     check(cell_census == NUM_CELLS, $sformatf("%0d scan cells instantiated", cell_census));
     check(longest == MAX_CHAIN_LEN && full >= 1, "a chain of exactly 256 cells");
     check(NUM_CELLS >= 7800 && NUM_CELLS <= 8192, "cell count in range");
-    check(CHAIN_DOMAIN == 32'hFFC0_0000, "chains 22 to 31 in the half domain");
-    check(X_SOURCE_CHAINS == 32'h0030_0000, "X sources are chains 20 and 21");
+    check(CHAIN_DOMAIN == ~NUM_CHAINS'((64'd1 << NUM_CORE_CHAINS) - 1), "core chains first");
+    check(X_SOURCE_CHAINS != '0 && (X_SOURCE_CHAINS & CHAIN_DOMAIN) == '0, "X sources in the core");
+    check_plan();
     check(STIM_W == 16, "STIM_W");
     $display("cells %0d in %0d chains", cell_census, NUM_CHAINS);
     for (int c = 0; c < NUM_CHAINS; c += 8) begin
@@ -209,25 +231,30 @@ module lb_tb_cut_selftest;
     check(domain_changed(previous, CHAIN_DOMAIN), "half-only shift moved the half chains");
   endtask
 
-  // Toggle counter against shifts whose toggles are known
+  // Toggle counter against shifts whose toggles are known. The counter is read at a
+  // rising edge, because it counts at the falling edge where shift() returns.
   task automatic check_toggles();
     longint start;
     longint core_edges;
     longint half_edges;
 
     for (int unsigned i = 0; i < FLUSH_SHIFTS; i++) shift('0, 1'b1, 1'b1);
+    @(posedge clk);
     start = toggle_count;
     for (int unsigned i = 0; i < MAX_CHAIN_LEN; i++) shift('1, 1'b1, 1'b1);
+    @(posedge clk);
     check(toggle_count - start == longint'(NUM_CELLS), $sformatf(
           "ones into zeros: %0d toggles, expected %0d", toggle_count - start, NUM_CELLS));
 
     for (int unsigned i = 0; i < MAX_CHAIN_LEN; i++) shift({NUM_CHAINS{i[0]}}, 1'b1, 1'b1);
+    @(posedge clk);
     start = toggle_count;
     core_edges = core_edge_count;
     half_edges = half_edge_count;
     for (int unsigned i = MAX_CHAIN_LEN; i < MAX_CHAIN_LEN + TOGGLE_SHIFTS; i++) begin
       shift({NUM_CHAINS{i[0]}}, 1'b1, 1'b1);
     end
+    @(posedge clk);
     check(toggle_count - start == longint'(TOGGLE_SHIFTS) * longint'(NUM_CELLS), $sformatf(
           "alternating: %0d toggles, expected %0d",
           toggle_count - start,

@@ -2,7 +2,7 @@
 // During a pulse phase the table is stepped on every phase tick, and the sample
 // is scaled by the pulse amplitude. The table is used only once its last word
 // has been written, and it is never written in test mode. The read data reach
-// only registers in chains 20 and 21 and the stimulation outputs.
+// only the read and output registers and the stimulation outputs.
 // Register groups are passed whole, and each block reads only the fields it needs
 /* verilator lint_off UNUSEDSIGNAL */
 module lb_tb_cut_wave

@@ -13,7 +13,7 @@ from kyupy.logic_sim import LogicSim
 from kyupy.techlib import TechLib
 
 ROOT = Path(__file__).resolve().parents[2]
-CUT_PKG = ROOT / "dv" / "cut" / "lb_tb_cut_pkg.sv"
+CUT_PLAN = ROOT / "dv" / "cut" / "lb_tb_cut_plan_pkg.sv"
 NUM_CHAINS = 32
 MAX_PULSES = 4
 
@@ -52,8 +52,8 @@ ONE = (0xFF, 0xFF)
 UNKNOWN = (0xFF, 0)
 
 
-def pkg_mask(name, path=CUT_PKG):
-    """A 32-bit localparam of the CUT package, such as CHAIN_DOMAIN."""
+def pkg_mask(name, path=CUT_PLAN):
+    """A 32-bit localparam of the CUT plan package, such as CHAIN_DOMAIN."""
     match = re.search(rf"\b{name}\s*=\s*32'h([0-9A-Fa-f_]+)", path.read_text(encoding="utf-8"))
     if not match:
         raise ValueError(f"{name} not found in {path}")

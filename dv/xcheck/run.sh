@@ -11,7 +11,7 @@ mapfile -t rtl_files < <(grep -v '^//' rtl/lb_field.f)
 # Netlist of the field build with the CUT's configuration. write_verilog has no form for
 # $bwmux cells, so bwmuxmap turns them into gates.
 yosys -q -l "$build/yosys.log" -p "read_slang -D SYNTHESIS -I dv/xcheck --top lb_xcheck_field \
-  ${rtl_files[*]} dv/cut/lb_tb_cut_pkg.sv dv/xcheck/lb_xcheck_field.sv; \
+  ${rtl_files[*]} dv/cut/lb_tb_cut_plan_pkg.sv dv/cut/lb_tb_cut_pkg.sv dv/xcheck/lb_xcheck_field.sv; \
   hierarchy -check -top lb_xcheck_field; proc; flatten; opt; bwmuxmap; \
   write_verilog -noattr $build/lb_xcheck_field.v" > /dev/null \
   || { tail -20 "$build/yosys.log"; echo FAIL; exit 1; }
