@@ -9,7 +9,8 @@ the rows marked R, and a review of the manufacturing RTL and the constraints
 the rows marked V. The rows marked J are faults of the JTAG bridge that its
 proofs and its reset cases, worked through by hand, showed after the RTL was
 written. The row marked T was found by a test against the
-specification.
+specification. The rows marked S record the changes of the CUT model's scan
+stitching, each with the case that it answers.
 
 .. list-table::
    :header-rows: 1
@@ -272,3 +273,32 @@ specification.
        cycle of the usual rule with the new count, and a phase that starts
        again counts from the cycle after DONE.
      - ``release_cases``, ``release_cases_refused``
+   * - S1
+     - The waveform read and output cells that capture X from the RAM shared
+       chains 20 and 21 with the 209 core input registers and the 232 cells of
+       the stimulation program table. Both chains were masked in every
+       interval, so 441 cells that never capture an X were never observed, and
+       faults in the table's write logic and the input registers' hold paths
+       could not be detected.
+     - medium (coverage)
+     - ``make weights`` finds the X cells on the netlist by a structural reach
+       from the RAM read data over 4 core and 4 half pulses (40 cells) and
+       stitches them onto chain 21 alone, with the 72 input register cells
+       that do not fit on the other 21 core chains. ``x_source_chains`` and
+       the POST masks name chain 21 only.
+     - ``xreach`` (X simulation of the netlist), ``cut`` (4-state X reach and
+       the plan check), ``xcheck``, ``corners`` and ``config_check``
+   * - S2
+     - A chain carried cells of both preferred polarities, for example compare
+       bits of a wide comparator against a constant with ones and zeros, so a
+       per-chain weight could bias only some of them and the weighted sets
+       gained 3.94 points of stuck-at coverage over uniform patterns.
+     - medium (target risk)
+     - ``make weights`` finds each cell's preferred probability by tracing the
+       line values that uniform patterns never reach back to the flops, sorts
+       the cells of each domain by it onto the chains, and chooses the weight
+       sets on that stitching. The chains keep their domain, at most 256 cells
+       and unequal lengths.
+     - ``cut`` (every state bit on exactly one cell of its own domain),
+       ``post_default``, ``netlist_sig_default``, ``netlist_sig_mixed``,
+       ``make faults``

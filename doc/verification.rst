@@ -15,14 +15,14 @@ The field testbench (``dv/tb``) places ``lb_field`` next to the CUT model, a
 clock unit, a PMU model and an APB bus-functional model.
 
 - The CUT model (``dv/cut``) is a closed-loop neurostimulator controller of
-  7,872 scan cells in 32 chains of 200 to 256 cells, 22 chains in the core
+  7,872 scan cells in 32 chains of 112 to 256 cells, 22 chains in the core
   domain and 10 in the half-rate domain, built from hand-written scan-flop
   wrappers. It has eight sensing channels with filters and an envelope
   detector, a detection state machine, a stimulation sequencer with a 6-to-64
   switch decoder, a host link with 32-bit sync and 24-bit key compares, a
   5-to-32 command decoder, telemetry and housekeeping, real cross-domain
   paths, latch-based clock gates fed by the block's enables, an uninitialized
-  waveform RAM that is the only X source (it reaches chains 20 and 21 only),
+  waveform RAM that is the only X source (it reaches chain 21 only),
   and a flop-toggle counter.
 - The clock unit makes ``clk`` and the half-rate clock from delays in one time
   base, and ``cut_half_phase`` as a flop.
@@ -98,26 +98,54 @@ POST program
 The POST program is ``post_program()`` of the testbench configuration package.
 It runs the default configuration (4,096 patterns in 8 intervals of 512,
 L = 256, D = 4, W = 24) with 4 core and 4 half pulses, hold density 12 on every
-chain, and chains 20 and 21 masked in every interval. Four pulses per domain fit
-the 24-cycle window because SE_LEAD is 3 and SE_TRAIL is 2, which makes W_min
-exactly 24 (STAGGER and SE_SETTLE stay at 4, SO_RELEASE at 2).
+chain, and the X chain (chain 21) masked in every interval. Four pulses per
+domain fit the 24-cycle window because SE_LEAD is 3 and SE_TRAIL is 2, which
+makes W_min exactly 24 (STAGGER and SE_SETTLE stay at 4, SO_RELEASE at 2).
 
-The weight sets and the schedule are generated data. ``dv/program/select_weights.py``
-writes them to ``dv/tests/cases/post_weights.svh`` (``POST_WEIGHT_CODES``, one
-3-bit code per chain and set, and ``POST_RUN_LENGTH``), which the package
-includes. It works on the CUT gate netlist of ``make netlist``:
+The scan stitching of the CUT, the weight sets and the schedule are generated
+data. ``dv/program/select_weights.py`` writes the stitching to the CUT's plan
+package (``dv/cut/lb_tb_cut_plan_pkg.sv``) and the sets to
+``dv/tests/cases/post_weights.svh`` (``POST_WEIGHT_CODES``, one 3-bit code per
+chain and set, and ``POST_RUN_LENGTH``), which the configuration package
+includes. The CUT model keeps its logic and its register groups. It joins the
+groups into one state vector, and the plan places that vector on the chains as
+runs of consecutive state bits on consecutive cells, with the chain lengths,
+``CHAIN_DOMAIN`` and ``X_SOURCE_CHAINS``.
+The script works on the CUT gate netlist of ``make netlist`` and reads the plan
+that the netlist was built with, so it knows which state bit each flop holds:
 
-1. A score simulates 512 random loads in kyupy's two-valued logic, each cell a
-   one with the weight of its chain and the RAM data at zero, and records which
-   line values occur in the loaded state and after one core pulse.
-2. Set 0 stays uniform. Four such simulations give the line values that uniform
-   patterns reach.
-3. Sets 1 to 3 are chosen in turn. Starting from uniform, the script tries every
+1. The X cells are the flops on a structural path from the RAM read data over
+   4 core and then 4 half pulses, with the test-mode constants applied and scan
+   enable low. There are 40: the sample, the scaled sample, the amplitude code
+   and the upper half of the output register. The other 14 cells of the
+   waveform read and output registers (table index, valid flags and electrode
+   bits) never see the RAM data and are observed now.
+2. 2,048 uniform loads give every line its probability of a one and the line
+   values that uniform patterns never reach in the loaded state or after one
+   core pulse. Each of these values, except on lines tied by the test-mode
+   constants, is traced back to the flops in one frame, as in a multiple
+   backtrace: an AND needs both inputs at 1 for a 1 and its likelier input at
+   0 for a 0 (an OR the dual), a MUX takes its likelier branch, and an XNOR
+   that must be 1 asks both inputs for the likelier common value, 1 on a tie.
+   A flop's preferred probability is the share of the demand for a one among
+   the demand that reaches it, and 1/2 without demand.
+3. Within each domain the cells are sorted by preferred probability and cut
+   into chains: 21 core chains of 256, 255 and 254 cells in turn, the X chain
+   (chain 21), and 10 half chains of 245 down to 236 cells. The core domain
+   has 5,427 cells besides the X cells, 72 more than its other 21 chains hold,
+   so the X chain also takes the 72 most neutral input register cells (flops
+   whose next state depends on their own value alone), 112 cells in all.
+4. A score simulates 512 random loads in kyupy's two-valued logic, each cell a
+   one with the weight of its chain on the new stitching and the RAM data at
+   zero, and records which line values occur in the loaded state and after one
+   core pulse. Set 0 stays uniform, and four such simulations give the line
+   values that uniform patterns reach.
+5. Sets 1 to 3 are chosen in turn. Starting from uniform, the script tries every
    weight on every chain, once over the chains, and keeps a change when the set
    then reaches more of the line values that no earlier set reached. Every score
    of one set uses the same random draws, so two candidates differ only in
    their weights.
-4. The schedule gives each set 128 patterns, so every interval applies all four
+6. The schedule gives each set 128 patterns, so every interval applies all four
    sets and the switch back to set 0 falls on the reseed pattern.
 
 A line value that no pattern reaches is the excitation a stuck-at fault on that
@@ -129,9 +157,43 @@ the data are regenerated by::
   make weights
   make golden
 
-In ``make weights`` the search takes about 7 minutes of one core after a
-4-minute netlist load.
-The chosen sets:
+``make weights`` rebuilds the netlist when the plan has changed, so a second
+run starts from the new stitching. Its random draws follow the new flop order,
+so its sets can differ from the committed ones. Such a rerun has not been made.
+
+The preferred probabilities of the 7,872 cells, from the first run on the
+former stitching:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - preferred probability
+     - cells
+     - of them with demand
+   * - below 0.2
+     - 905
+     - 905
+   * - 0.2 to 0.4
+     - 262
+     - 262
+   * - 0.4 to 0.6
+     - 4,711
+     - 711
+   * - 0.6 to 0.8
+     - 193
+     - 193
+   * - 0.8 and above
+     - 1,801
+     - 1,801
+
+On the new stitching chains 0 to 2 and 22 carry cells that prefer zeros (mean
+preferred probability 0.00 to 0.12), chains 16 to 20, 30 and 31 cells that
+prefer ones (0.87 to 1.00), and the others mostly neutral cells.
+
+In ``make weights`` the netlist load and the stitching take about 4 minutes and
+the search of the three sets about 15 minutes of one core on a loaded machine
+(load average above 20). The chosen sets:
 
 .. list-table::
    :header-rows: 1
@@ -142,30 +204,34 @@ The chosen sets:
    * - 0
      - ``2222222222222222 2222222222222222``
    * - 1
-     - ``1310000000023420 0042323200220444``
+     - ``0000000002204202 4444320022222344``
    * - 2
-     - ``0022224222022221 3404422242224204``
+     - ``2004222223222224 4244320222222432``
    * - 3
-     - ``3222222222023220 4202324202222234``
+     - ``2000322222202303 3242320222222224``
 
-Chains 20 and 21 are weighted too, because their cells feed the logic even
-though their unload is masked.
+Set 1 puts the chains of cells that prefer zeros at 1/8 and those of cells that
+prefer ones at 7/8. The X chain is weighted too, because its cells feed the
+logic even though its unload is masked.
 
-Holding stays on every chain at density 12. Leaving the chains with the wide
-comparators unheld (1, 22, 24 and 25) at density 14, which still meets the
-toggle target, was estimated at 86.5% stuck-at against 87.5% with every chain
-held at density 12, and was not taken. That estimate used 400 sampled faults
-and 2,048 patterns drawn in Python with the chosen weights and a hold model,
-not the RTL's patterns, so it only ranks the two choices.
+Holding stays on every chain at density 12. On the former stitching, leaving
+the chains with the wide comparators unheld at density 14, which still meets
+the toggle target, was estimated at 86.5% stuck-at against 87.5% with every
+chain held at density 12, and was not taken. That estimate used 400 sampled
+faults and 2,048 patterns drawn in Python with the chosen weights and a hold
+model, not the RTL's patterns, so it only ranks the two choices.
 
-The X masks stay the same in every interval. Chains 20 and 21 must be masked
-in every interval (configuration error UNMASKED_X), and no other chain can
-capture an X, so a per-interval mask has nothing to open. The X-capturing cells
-are the waveform read and output registers (54 cells). Chain 20 also holds the
-209 input registers, whose next state is their own value, and chain 21 the 232
-cells of the stimulation program table. Restitching the table onto a chain of
-its own would let the grader observe the table's write logic. It was not done,
-so the stitching and every chain length stay as they were.
+The X masks stay the same in every interval. The X chain (chain 21) must be
+masked in every interval (configuration error UNMASKED_X), and no other chain
+can capture an X, so a per-interval mask has nothing to open. ``make xreach``
+confirms it on the netlist and the ``cut`` test in 4-state simulation. Before
+this stitching the waveform read and output registers (54 cells) shared chains
+20 and 21 with the 209 core input registers and the 232 cells of the
+stimulation program table, so 441 cells that never capture an X were never
+observed. Now 72 input register cells remain unobserved on the X chain,
+because the 32 chains cannot hold the 5,427 other core cells and the 2,405 half
+cells in their own domains otherwise (22 core chains of 256 hold 5,632 cells,
+but only 21 are free beside the X chain).
 
 Tests
 -----
@@ -1564,7 +1630,9 @@ the 21,196, and the 428 without a path, were proven too, the figure without
 proven-untestable faults would be 63.39% (277,781 of 438,198). That is a
 projection, not a measurement. The program is the POST program of the testbench:
 generated weight sets, a schedule of 128 patterns per set, 4 core and 4 half
-pulses, density 12 on every chain and chains 20 and 21 masked.
+pulses, density 12 on every chain and chains 20 and 21 masked. These figures
+were measured on the former stitching, before the X chain and the stitching by
+preferred weight of the POST program section.
 
 Layout
 ------
@@ -1713,9 +1781,10 @@ Known issues
        may stall after the edges it counts, so this is not a fault against
        the specification. The proof therefore checks nothing about the bridge
        at other ratios, the bound after a TAP reset included.
-   * - restitching of the X-source chains not done
-     - Chain 21 carries the 232 program-table cells next to the waveform output
-       cells, so the table's write logic is not observed.
+   * - 72 input register cells on the X chain
+     - The 32 chains cannot hold every core cell outside the X chain in the
+       core domain, so the X chain also carries 72 core input register cells
+       (see POST program). Their hold paths are not observed.
    * - ``gls_post`` does not use the library's flop and latch models
      - Verilator 5.052 runs the ASAP7 UDP flop models so that a two-flop chain
        shifts in one edge, so ``DFFASRHQNx1``, ``DFFHQx4`` and ``DLLx1`` are
