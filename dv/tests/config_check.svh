@@ -44,8 +44,11 @@
         if ($urandom_range(0, 1)) prog.seed[k] = '0;
         else prog.hold_seed[k] = '0;
       end
-      ERR_UNMASKED_X: prog.x_mask[k] = prog.x_mask[k] & ~(CFG.x_source_chains &
-                                                          (CFG.x_source_chains << $urandom_range(0, 1)));
+      // Unmask every X-source chain, or only the lowest one
+      ERR_UNMASKED_X: begin
+        if ($urandom_range(0, 1)) prog.x_mask[k] = prog.x_mask[k] & ~CFG.x_source_chains;
+        else prog.x_mask[k] = prog.x_mask[k] & ~(CFG.x_source_chains & -CFG.x_source_chains);
+      end
       default: ;
     endcase
     return prog;
