@@ -1781,6 +1781,13 @@ Known issues
        may stall after the edges it counts, so this is not a fault against
        the specification. The proof therefore checks nothing about the bridge
        at other ratios, the bound after a TAP reset included.
+   * - toggle ratio 33.7% against 30% on the new stitching
+     - ``make toggles`` gives 1,061.0 toggles per shift at density 12 against
+       3,151.6 with holding off (256 POST patterns), where the former stitching
+       gave 28.1%. The chains of strongly weighted cells toggle little without
+       holding, so the hold-off figure fell more than the hold-on figure.
+       Density 15 gives 16.5%. A higher POST density, or cells kept in state
+       order within each chain, has not been tried.
    * - 72 input register cells on the X chain
      - The 32 chains cannot hold every core cell outside the X chain in the
        core domain, so the X chain also carries 72 core input register cells
