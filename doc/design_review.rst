@@ -111,7 +111,8 @@ stitching, each with the case that it answers.
      - None in the architecture. The CUT model is built as a plausible
        controller before measuring, and the ratio is measured and a miss
        listed.
-     - ``make toggles``: 28.1% of the hold-off figure at d = 12
+     - ``make toggles``: 33.7% of the hold-off figure at d = 12 on the
+       stitching by preferred weight (S2), missed, and 28.1% before it
    * - DR11
      - At d = 12 neighbouring bits of one chain differ with probability 0.125,
        so a decoder whose select register sits in consecutive cells almost
@@ -301,4 +302,4 @@ stitching, each with the case that it answers.
        and unequal lengths.
      - ``cut`` (every state bit on exactly one cell of its own domain),
        ``post_default``, ``netlist_sig_default``, ``netlist_sig_mixed``,
-       ``make faults``
+       ``make faults``, ``make toggles`` (the toggle ratio rose to 33.7%)
