@@ -59,7 +59,7 @@ Netlist flow
 ------------
 
 ``make netlist`` synthesizes the CUT model with Yosys to a flat gate netlist
-(7,872 flops and 65,021 gates, the RAM as a blackbox whose outputs are X) that
+(7,872 flops and 65,275 gates, the RAM as a blackbox whose outputs are X) that
 kyupy reads. A pattern logger bound into ``lb_field`` writes the loaded chain
 inputs of every shift and the RTL's interval signatures. The Python flow loads
 each logged pattern into the scan cells, simulates the capture (core pulses,
@@ -1444,15 +1444,15 @@ Measured figures
      - formula exactly
      - ``post_default``
    * - mean CUT toggles per shift cycle, hold on at d = 12 against hold off
-     - 28.1% (POST weights), 28.1% (uniform)
-     - at most 30%
+     - 33.7% (POST weights), 31.8% (uniform)
+     - at most 30%, missed
      - ``make toggles``
    * - same at d = 4, 8 and 15 (POST weights)
-     - 76.5%, 52.7%, 9.2%
+     - 78.1%, 56.0%, 16.5%
      -
      - ``make toggles``
    * - CUT response differ rate, hold off
-     - 0.38 (POST weights), 0.46 (uniform)
+     - 0.39 (POST weights), 0.47 (uniform)
      -
      - ``make toggles``
    * - stuck-at coverage, 4,096 POST patterns, every fault
@@ -1487,6 +1487,48 @@ Measured figures
      - +0.16 points (569 faults)
      - at most 2 points
      - ``make faults-full``
+
+The toggle figures are of the stitching by preferred weight (the former
+stitching gave 28.1% for both weightings, and 76.5%, 52.7% and 9.2% at d = 4, 8
+and 15). The ``make faults-full`` figures above are of the former stitching and
+its netlist. On the stitching by preferred weight ``make faults`` grades the
+same 2,000-fault sample size on the new netlist (367,498 collapsed stuck-at
+and 504,184 transition faults), so the two samples hold different faults:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - 4,096 patterns, ``make faults``
+     - former stitching
+     - stitching by preferred weight
+   * - stuck-at, every fault
+     - 87.90% (86.4 to 89.3)
+     - 90.95% (1,819 of 2,000, 89.6 to 92.1)
+   * - stuck-at, without proven-untestable faults
+     - 92.58% (91.3 to 93.7)
+     - 95.94% (1,819 of 1,896, 95.0 to 96.7)
+   * - transition, every fault
+     - 55.95% (53.8 to 58.1)
+     - 60.10% (1,202 of 2,000, 57.9 to 62.2)
+   * - transition, without proven-untestable faults
+     - 64.35% (62.1 to 66.6)
+     - 68.96% (1,202 of 1,743, 66.8 to 71.1)
+   * - stuck-at, uniform without holding
+     - 84.00% (82.3 to 85.5)
+     - 85.00% (1,700 of 2,000, 83.4 to 86.5)
+   * - weighted over uniform
+     - +3.90 points (+2.7 to +5.1)
+     - +5.95 points (+4.72 to +7.18)
+   * - hold cost
+     - +0.20 points (−0.56 to +0.96)
+     - −0.90 points (−1.71 to −0.09)
+
+The new figures come from ``make faults`` run mode by mode (``dv/fault/run.sh
+weighted``, ``uniform`` and ``hold`` with ``JOBS=2``) on logs that were run
+side by side beforehand and reused with ``KEEP_LOGS=1``. The uniform log does
+not depend on the weight sets, and every log was run on the committed
+stitching and sets. The full lists have not been graded on the new stitching.
 
 The coverage figures of ``make faults-full`` are over the full collapsed lists
 (365,966 stuck-at and 501,652 transition faults), so they carry no sampling
