@@ -1828,8 +1828,11 @@ Known issues
        3,151.6 with holding off (256 POST patterns), where the former stitching
        gave 28.1%. The chains of strongly weighted cells toggle little without
        holding, so the hold-off figure fell more than the hold-on figure.
-       Density 15 gives 16.5%. A higher POST density, or cells kept in state
-       order within each chain, has not been tried.
+       Density 15 gives 16.5%. A trial plan with the same chains but the cells
+       of each chain in state order gave 31.5% (and 29.9% for uniform
+       weights) and was not kept, because it still misses the target and
+       would need every figure measured again. A higher POST density has not
+       been tried.
    * - 72 input register cells on the X chain
      - The 32 chains cannot hold every core cell outside the X chain in the
        core domain, so the X chain also carries 72 core input register cells
