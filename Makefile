@@ -101,13 +101,20 @@ $(addprefix pnr-,$(BUILDS)): pnr-%:
 	$(call flow_make,$*,$(PNR_DIR)/$*) NUM_CORES=$(NUM_CORES) run \
 	  RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=pnr_report
 
-# Gate-level tests of the synthesized lb_field, outside make test (after make synth)
-GLS_NETLIST ?= $(BUILD)/synth/lb_field/results/asap7/lb_field/base/1_2_yosys.v
-GLS_ARGS    ?=
+# Gate-level tests of the synthesized lb_field and lb_mbist_top, outside make test (after
+# make synth)
+GLS_NETLIST       ?= $(BUILD)/synth/lb_field/results/asap7/lb_field/base/1_2_yosys.v
+GLS_ARGS          ?=
+GLS_MBIST_NETLIST ?= $(BUILD)/synth/lb_mbist_top/results/asap7/lb_mbist_top/base/1_2_yosys.v
 
-.PHONY: gls
-gls:
+.PHONY: gls gls-field gls-mbist
+gls: gls-field gls-mbist
+
+gls-field:
 	FLOW_HOME=$(FLOW_HOME) bash dv/gls/run.sh $(GLS_NETLIST) $(GLS_ARGS)
+
+gls-mbist:
+	FLOW_HOME=$(FLOW_HOME) bash dv/gls/run_mbist.sh $(GLS_MBIST_NETLIST)
 
 test: venv
 	$(HOST_PY) scripts/run_tests.py $(TESTS)

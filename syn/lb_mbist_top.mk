@@ -29,13 +29,24 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement, the die sized for the macros
+# Floorplan and placement. The 2048 x 39 macro is 166.6 um tall and 20.3 um wide,
+# so the core is twice as tall as it is wide to take it with its halo.
 export CORE_UTILIZATION  = 40
-export CORE_ASPECT_RATIO = 1
+export CORE_ASPECT_RATIO = 2
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
+
+# The three macros are placed by hand against the core edges, with their pins
+# facing the standard cells, which leaves the macro placer nothing to do.
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/mbist_macro_place.tcl
+
+# Fanout trees before placement, so that the reset nets are not buffered as
+# chains. Global placement then neither removes buffers nor adds its own.
+export POST_FLOORPLAN_TCL = $(SYN_DIR)/mbist_buffer_trees.tcl
+export DONT_BUFFER_PORTS  = 1
+export GPL_TIMING_DRIVEN  = 0
 
 # Reset ports are timed from clock tree synthesis on
 export PRE_CTS_TCL = $(SYN_DIR)/mbist_reset_timing.tcl
