@@ -7,15 +7,21 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Port budgets
 # Every neighbour is a flop of the clk domain: the APB master, the power
 # manager's start, and each memory's functional user. A port gets 30% of the
-# period for the outside logic, and the minimum delays are zero, which is the
-# worst case for our own hold checks.
+# period for the outside logic. The neighbours hang on the same clock tree as
+# our flops, so their launch edge comes with about our own insertion delay
+# (270 to 350 ps at the fast corner). The input minimum delays credit 150 ps
+# of it, less than half, so hold fixing still pads every input path that skew
+# could expose. With zero input minimum delays every data input needed a full
+# insertion delay of padding and hold repair stalled. The output minimum
+# delays are zero.
 set io_max [expr {0.30 * $clk_period}]
-set io_min 0
+set input_min 150
+set output_min 0
 
 set_input_delay -clock clk -max $io_max [all_inputs -no_clocks]
-set_input_delay -clock clk -min $io_min [all_inputs -no_clocks]
+set_input_delay -clock clk -min $input_min [all_inputs -no_clocks]
 set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min $io_min [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
 
 # The resets are asserted asynchronously and released synchronously by the
 # integrator's synchronizers. Their nets are unbuffered before clock tree
