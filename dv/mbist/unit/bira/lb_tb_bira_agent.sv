@@ -75,7 +75,11 @@ module lb_tb_bira_agent
     return value;
   endfunction
 
+  // fail_valid falls only when the stimulus goes idle, so it is never given 0 and
+  // 1 in the same time step: Verilator 5.052 lets the earlier of two such
+  // non-blocking assignments win, which dropped every back-to-back fail.
   task automatic idle(int unsigned cycles);
+    if (cycles > 0) fail_valid <= 1'b0;
     repeat (cycles) @(posedge clk);
   endtask
 
@@ -87,7 +91,6 @@ module lb_tb_bira_agent
     fail_tag.addr  <= ADDR_W'(addr);
     fail_vector    <= WIDTH'(vector);
     @(posedge clk);
-    fail_valid <= 1'b0;
     if ($urandom_range(9) < 3) idle($urandom_range(3));
   endtask
 
