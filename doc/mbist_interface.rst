@@ -126,7 +126,8 @@ response ``ready``, ``rvalid`` and ``rdata``. Inside, each collar holds one
 the ports ``clk``, ``ce``, ``we``, ``addr``, ``wdata`` and ``rdata``, and
 parameters ``WORDS``, ``WIDTH``, ``INDEX`` (the memory index) and ``SPARE`` (1
 for the spare-row flops). A read access in cycle c gives its data on ``rdata``
-in cycle c + 1, and ``rdata`` holds until the next read. The testbench replaces
+in cycle c + 1 and is undefined in every other cycle (the platform's macro
+changes it on a write). The testbench replaces
 this module with its own fault model, so its pins are where the operation
 stream is observed.
 

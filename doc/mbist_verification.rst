@@ -473,13 +473,278 @@ What is not checked
 
 * Contents after a collar reset of the memory under test in mid-run, because
   the specification leaves the dropped operations to the collar's pipeline.
-* A record commit in the cycle of a pin start. The specification's Registers
-  section refuses record writes in a start cycle, and its table of requests
-  that meet takes the commit, so the case waits for that to be settled.
-* The ABORTED and PIN_REFUSED bits after a start that fails the configuration
-  check, which the specification's Start section does not settle.
+* A record commit in the cycle of a pin start, which the specification takes
+  before the run's first operation. No test drives that cycle yet.
+* The ABORTED and PIN_REFUSED bits after a start that fails the
+  configuration check (cleared and kept by the specification's Start section).
+  No test reads them there yet.
 * Configurations other than the default memory set, such as 8 memories or 4
   spare rows and 4 spare IOs, because both builds use ``LB_MBIST_CFG_DEFAULT``.
   The model and the repair search take any configuration.
 * Pauses longer than 5,000 cycles, to keep the suite short.
 * Anything only a 4-state simulation shows, because Verilator is 2-state.
+
+Proofs
+------
+
+``make formal`` runs five SymbiYosys proofs of the memory BIST at small sizes
+beside the logic BIST's, each written as one-expression assertions in a
+harness of ``dv/formal`` and as concurrent assertions that the test
+``mb_fv_twins`` runs in Verilator on random stimulus for 200,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - proof
+     - what it shows
+     - reach
+   * - ``mbist_remap``
+     - On a collar of 4 rows of 2 words, D = 3, two spare rows and two spare
+       IOs, with a free record written over the test bus: every access goes
+       to exactly one wrapper (the lowest matching valid row entry, else the
+       macro) at the right address, data bit d lands on the (d + 1)-th
+       unnamed column with zeros in the others, and read data come back the
+       same way, for functional and verify-pass accesses.
+     - full (PDR)
+   * - ``mbist_fn_port``
+     - On the same collar: ``ready`` is low exactly in the collar's reset, the
+       cycle after it and one cycle after ``own`` or ``hold``, and ``rvalid``
+       rises exactly when a read was accepted three cycles before with no
+       collar reset since.
+     - full (PDR)
+   * - ``mbist_bira``
+     - On the analysis of a memory of 16 words, 2 a row, D = 3, one spare row
+       and one spare IO, with one tracked cell: when the result is
+       repairable, the record covers every raw-pass failing cell; the bad-row
+       map follows the spare-pass fails; no row entry uses a bad spare row; no
+       entry lies beyond SR, SIO or C; the record is empty without a raw fail.
+     - bounded, depth 32
+   * - ``mbist_run_fixed``
+     - On the sequencer and address generator with two memories and the
+       program either (r0), free start pin, APB start and abort: ``busy`` is
+       high exactly in cycles s + 1 to s + T, or to a + T_ABORT after an
+       abort.
+     - bounded, depth 58, which completes runs without a verify pass
+   * - ``mbist_run_range``
+     - The same with a free program on memory 0 (1 or 2 elements, counts and
+       pauses of 1 or 2, 1 or 2 backgrounds, any order and ROW_FAST): exact
+       length, and never longer than T with every verify pass.
+     - bounded, depth 36, which completes runs of T up to 34
+
+Each proof was checked against a planted harness fault that it must catch
+(named columns ignored, ``own`` dropped from the ready rule, an answer one cycle
+early, the IO cover dropped, one cycle taken off a fixed overhead). The fail
+timing of the analysis proof and the run proofs follows the specification's
+schedule: the first fail at least 10 cycles after TAKE, raw fails at least 9
+cycles after the last spare fail, and fails only for reads, READ_LAT + 1
+cycles after them. POST is not covered by the run proofs.
+
+Analysis unit test
+------------------
+
+``mb_bira`` drives four analysis units, together every pair of spare rows and
+spare IOs from 0 to 4 (the default set's 2 and 0, 2 and 2, 0 and 0, and the 4
+and 4 limit of 70 sub-analyzers), 250 analyses each on three geometries. Spare
+passes mark random spare rows bad, raw fails come back to back or with short
+gaps in up, down and shuffled order with repeats, at and beyond the spare
+counts and in spare IO columns, and verify fails and controller resets come
+after the result. Every result is compared with the test's own model of the
+sub-analyzers (the exact record, with the fewest-spares and lowest-order
+rules) and with an independent exhaustive repair search, and the record must
+cover every failing cell.
+
+Note that Verilator 5.052 lets the earlier of two non-blocking assignments to
+one signal in the same time step win. The test used to lower ``fail_valid``
+after every fail and raise it again for the next one in the same step, so
+every back-to-back fail was lost and the test reported analysis errors that the
+unit did not make. It now lowers ``fail_valid`` only when the stimulus goes
+idle.
+
+Layout
+------
+
+The memory BIST is laid out as ``lb_mbist_top`` with its default memory set on
+ASAP7 at 600 MHz (1,667 ps). The three SRAMs are the platform's
+``fakeram7_2048x39``, ``fakeram7_256x34`` and ``fakeram7_64x21`` macros, and the
+spare rows of memories 0 and 1 are flops in their collars. The macros come with
+a typical library only, so both timing corners use the same macro timing
+(clock to ``rd_out`` 218 ps, setup and hold 50 ps).
+
+Synthesis
+~~~~~~~~~
+
+``make synth-lb_mbist_top`` maps the design at the slow corner and times it
+before placement, after buffering without placement. The macros are counted in
+the cell count and the area (3,772 µm² of the total).
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells (three macros included)
+     - 23,733
+   * - area
+     - 7,066 µm²
+   * - worst setup slack at WC
+     - +440 ps (``apb_req`` PENABLE to ``apb_rsp`` PRDATA)
+   * - worst flop-to-flop setup slack at WC
+     - +801 ps (collar 0 access stage to its spare-row flops)
+   * - worst hold slack at BC
+     - −7 ps (``start`` to its edge-detect flop)
+
+Hold is only indicative before clock tree synthesis. The one path that misses it
+runs from an input with zero minimum delay straight into a flop, and hold repair
+after clock tree synthesis pads it. The only unconstrained endpoint is PREADY
+(``apb_rsp[1]``), which follows ``rst_n`` and is timed once the reset paths are
+(see below).
+
+Constraints
+~~~~~~~~~~~
+
+Every neighbour of the block is a flop of the ``clk`` domain: the APB master,
+the power manager's ``start`` and each memory's functional user. Every input
+except ``clk`` and every output gets a maximum delay of 30% of the period
+(500 ps). The outputs have a minimum delay of zero. The inputs have a minimum
+delay of 150 ps, because the neighbours hang on the same clock tree as our
+flops and launch with about our own insertion delay (270 to 350 ps at the fast
+corner); the budget credits less than half of it, so hold repair still pads
+any input path that skew could expose. With zero input minimum delays every
+data input needed a full insertion delay of padding, and hold repair stalled
+at −274 ps after clock tree synthesis. The inputs are driven by ``BUFx2_ASAP7_75t_R`` and every output drives
+3.9 fF. A query of the constrained netlist confirms a separate minimum and
+maximum delay on all 539 data ports.
+
+There is one timing exception besides that budget. ``rst_n`` and ``fn_rst_n`` are asserted
+asynchronously and released synchronously by the integrator's synchronizers.
+Their nets reach about 2,300 and several hundred asynchronous pins and are
+unbuffered until placement, so the paths from these ports are cut up to clock
+tree synthesis. ``mbist_reset_timing.tcl`` removes the exception before clock
+tree synthesis, and from then on recovery, removal and the combinational path
+from ``rst_n`` to PREADY and PRDATA are timed with the same port budgets as the
+data inputs. There are no multicycle paths.
+
+Floorplan
+~~~~~~~~~
+
+The 2048 × 39 macro is 166.6 µm tall and 20.3 µm wide, and every fakeram7 macro
+has all its pins on its left edge. The core is sized at 40% utilization with
+twice the height of its width (94 µm × 188 µm), and the macros are placed by
+``mbist_macro_place.tcl`` with a halo of 2 µm:
+
+.. list-table::
+   :header-rows: 1
+
+   * - macro
+     - position
+     - orientation
+   * - ``fakeram7_2048x39`` (memory 0)
+     - right edge, bottom
+     - R0, pins facing the core
+   * - ``fakeram7_64x21`` (memory 2)
+     - right edge, above memory 0
+     - R0
+   * - ``fakeram7_256x34`` (memory 1)
+     - left edge, halfway up
+     - MY, pins facing the core
+
+The flow's automatic macro placer ran for over 20 minutes on three macros
+without a result, which is why they are placed by hand.
+
+The reset nets need care. Left to the placement resizer, ``rst_n`` was buffered
+as one chain of 14 buffers (1.9 ns from the port), and recovery failed by
+755 ps at placement. ``mbist_buffer_trees.tcl`` therefore buffers the ports
+and builds gain-based fanout trees right after the floorplan, the same buffering
+that the synthesis figures use, and global placement runs without its own
+timing-driven buffering so that the trees are kept. Before placement this tree
+has four levels on ``rst_n``.
+
+Layout status
+~~~~~~~~~~~~~
+
+@LAYOUTSTATUS@
+
+The first attempt placed the three macros and the cells and reached clock tree
+synthesis, where setup repair reached +3 ps at WC with the reset chain as the
+critical path. It was stopped there for the reset tree fix above. The second
+attempt, with the fix, met setup after detailed placement (``rst_n`` recovery
++858 ps through four tree levels, ``rst_n`` to PRDATA +48 ps) and after clock
+tree synthesis, but its hold repair stalled at −274 ps on the input paths with
+zero minimum delay, and it was stopped. The third attempt has the input
+minimum delays above.
+
+Gate-level tests
+~~~~~~~~~~~~~~~~
+
+``make gls-mbist`` (part of ``make gls``) runs two tests on the synthesized
+netlist with the platform's standard-cell models and our own behavioural models
+of the three macros (``lb_gls_fakeram.sv``). A macro model reads into a register
+one cycle after the access, corrupts its whole array on an access with an
+unknown enable, write enable or address, and leaves its output unknown after a
+write, so that the collar would be caught if it sampled anything but the cycle
+after a read. It also holds stuck-at cells that the testbench sets.
+
+The first test injects stuck-at-1 cells into memory 1 (word 20 column 5, word
+132 column 5 and word 160 columns 0 to 2), releases both resets and lets the
+POST run. Its expected values come from the specification's rules: the run
+length from the formula (26,562 cycles with the verify pass of memory 1),
+RESULT (memories 0 and 2 PASS, memory 1 REPAIRED), FAIL_MAP, the nine failing
+reads of the raw pass in the fail log (eight entries and an overflow of one),
+and the record (spare row 0 for row 40, spare IO 0 for column 5). Every
+functional port is then written in full and given 3,000 cycles of random reads
+and writes. Every read must return the written word in exactly the third cycle
+after acceptance, and the macro contents must follow the record's column
+placement, with row 40 left untouched in the macro. It runs in Verilator with
+the flops starting at random values, because Icarus takes over an hour for the
+POST on this netlist.
+
+The second test starts Icarus from X with both resets unknown, applies and
+releases them and runs 1,000 cycles into the POST with an APB read. Every
+control output (``busy``, ``irq``, ``apb_rsp`` and each port's ``ready`` and
+``rvalid``) must be known in every cycle from the reset on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - POST with repair and traffic (Verilator)
+     - pass, 7,197 writes and 4,762 reads checked
+   * - reset from X (Icarus)
+     - pass, 1,005 cycles checked, none with an unknown control output
+
+Known issues
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - issue
+     - reason
+   * - analysis unit mutants not run
+     - The 11 rows of ``mbist_bira`` have not joined ``make mutants``, because
+       ``mb_bira`` passed only after its stimulus was changed (see Analysis
+       unit test). One of them, m43 (the bad-row map reset to all ones), has
+       no catching check: the sequencer reads the map only after a
+       ``bira_clear``, so it is equivalent at the ports of ``lb_mbist_top``
+       but not at those of the unit, and ``mb_bira`` does not yet read the map
+       between a reset and the next clear.
+   * - m61 waived
+     - It changes only the bits from D up to C of a verify-pass operation,
+       which the collar drops on writes and the compare masks on reads. An eqy
+       proof would span the address generator, the bus registers, every collar
+       and the compare, and was not made.
+   * - bounded proofs
+     - ``mbist_bira`` (depth 32), ``mbist_run_fixed`` (depth 58, runs without
+       a verify pass complete) and ``mbist_run_range`` (depth 36) are bounded,
+       because PDR did not finish on them and the harnesses hold no internal
+       invariants.
+   * - reset-domain crossing
+     - A controller reset changes the test bus outputs asynchronously, and the
+       collars, under their own resets, sample them. The collar's ``ready``
+       flop can go metastable when a controller reset gives back a memory
+       under test. There is no reset-domain crossing check of the two resets.
+   * - layout
+     - @PNRKNOWN@
