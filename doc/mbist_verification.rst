@@ -561,6 +561,306 @@ every back-to-back fail was lost and the test reported analysis errors that the
 unit did not make. It now lowers ``fail_valid`` only when the stimulus goes
 idle.
 
+Mutants
+-------
+
+The memory BIST has its own 30 rows in ``dv/mutants.tsv``, m37 to m66, after
+the 30 rows of the logic BIST. They are deliberate test bugs. Each is a
+one-line change of the RTL, with its old text, its new text and the test that
+must catch it. ``make mutants`` applies every mutant to its own copy of the
+tree and runs that test there, so the product never carries a switch for it.
+A mutant is killed when its test fails, and a stop by the testbench's cycle
+watchdog is a failure. A build error or a wall-clock time-out is no kill.
+These rows are deliberate test bugs, never switches in the product.
+
+The draw treats each block on its own. It takes 30 lines with ``shuf`` from
+the memory BIST units, 15 in control logic and 15 in data, and numbers them
+after the last row of the table. A unit is named by its file (``lb_mbist_seq``
+is ``mbist_seq``), and ``lb_mbist_bira_sub`` counts under ``mbist_bira``. The
+wiring tops ``lb_mbist`` and ``lb_mbist_top`` and the RAM wrapper
+``lb_mbist_ram`` hold no unit logic and get no rows. The rows fell on the
+units as follows: 11 in ``mbist_bira``, 5 each in ``mbist_seq`` and
+``mbist_collar``, 4 in ``mbist_cmp``, 3 in ``mbist_agen`` and 2 in
+``mbist_regs``.
+
+A unit's rows join ``make mutants`` when the unit is listed in
+``dv/mutant_units.list``, once its own tests pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 8 30 30 14 14
+
+   * - id
+     - unit
+     - kind
+     - old
+     - new
+     - test
+     - result
+   * - m37
+     - ``mbist_bira``
+     - data
+     - ``spares_seen = '0;``
+     - ``spares_seen = '1;``
+     - ``mb_bira``
+     - not run (unit not joined)
+   * - m38
+     - ``mbist_collar``
+     - data
+     - ``read_shift <= '0;``
+     - ``read_shift <= '1;``
+     - ``mb_repair_random``
+     - killed
+   * - m39
+     - ``mbist_collar``
+     - control
+     - ``if (d + s < int'(COLUMNS) && read_shift[d] == SHIFT_W'(s)) begin``
+     - ``if (d - s < int'(COLUMNS) && read_shift[d] == SHIFT_W'(s)) begin``
+     - ``mb_repair_random``
+     - equivalent (eqy)
+   * - m40
+     - ``mbist_agen``
+     - control
+     - ``pause_q          <= element.pause;``
+     - ``pause_q          <= '1;``
+     - ``mb_run_length``
+     - killed
+   * - m41
+     - ``mbist_seq``
+     - control
+     - ``assign bira_clear = take_first;``
+     - ``assign bira_clear = '0;``
+     - ``mb_repair_random``
+     - killed
+   * - m42
+     - ``mbist_collar``
+     - data
+     - ``test_spare <= bus_req.op_spare;``
+     - ``test_spare <= '0;``
+     - ``mb_post_default``
+     - killed
+   * - m43
+     - ``mbist_bira``
+     - data
+     - ``bad_rows <= '0;``
+     - ``bad_rows <= '1;``
+     - ``mb_bira``
+     - not run (unit not joined)
+   * - m44
+     - ``mbist_bira``
+     - control
+     - ``assign spare_fail = fail_valid && fail_tag.pass == PASS_SPARE && !bira_clear;``
+     - ``assign spare_fail = fail_valid && fail_tag.pass != PASS_SPARE && !bira_clear;``
+     - ``mb_bira``
+     - not run (unit not joined)
+   * - m45
+     - ``mbist_collar``
+     - data
+     - ``test_write <= 1'b0;``
+     - ``test_write <= 1'b1;``
+     - ``mb_repair_random``
+     - equivalent (eqy)
+   * - m46
+     - ``mbist_agen``
+     - control
+     - ``if (op_last_q) begin``
+     - ``if (!(op_last_q)) begin``
+     - ``mb_run_length``
+     - killed
+   * - m47
+     - ``mbist_bira``
+     - data
+     - ``rank[i+1][j] = rank[i][j] || (rank[i][j-1] && uncovered[i]);``
+     - ``rank[i+1][j] = rank[i][j] || (rank[i][j-1] || uncovered[i]);``
+     - ``mb_bira``
+     - not run (unit not joined)
+   * - m48
+     - ``mbist_bira``
+     - data
+     - ``bira_repairable <= repairable;``
+     - ``bira_repairable <= '1;``
+     - ``mb_bira``
+     - not run (unit not joined)
+   * - m49
+     - ``mbist_seq``
+     - control
+     - ``if (result_code == RESULT_UNREPAIRABLE) run_fail_q <= 1'b1;``
+     - ``if (result_code != RESULT_UNREPAIRABLE) run_fail_q <= 1'b1;``
+     - ``mb_post_default``
+     - killed
+   * - m50
+     - ``mbist_cmp``
+     - control
+     - ``end else if (fail_valid) begin``
+     - ``end else if (!(fail_valid)) begin``
+     - ``mb_fail_log``
+     - killed
+   * - m51
+     - ``mbist_bira``
+     - control
+     - ``pre_valid <= raw_fail;``
+     - ``pre_valid <= '1;``
+     - ``mb_bira``
+     - not run (unit not joined)
+   * - m52
+     - ``mbist_seq``
+     - control
+     - ``job_last_next = (element_next == last_element) && (bgs_above(prog.backgrounds, bg_next) == '0);``
+     - ``job_last_next = (element_next != last_element) && (bgs_above(prog.backgrounds, bg_next) == '0);``
+     - ``mb_run_length``
+     - killed
+   * - m53
+     - ``mbist_seq``
+     - control
+     - ``pass_follows = (pass_q == PASS_SPARE);``
+     - ``pass_follows = (pass_q != PASS_SPARE);``
+     - ``mb_run_length``
+     - killed
+   * - m54
+     - ``mbist_bira``
+     - data
+     - ``pre_row   <= fail_row;``
+     - ``pre_row   <= '1;``
+     - ``mb_bira``
+     - not run (unit not joined)
+   * - m55
+     - ``mbist_bira``
+     - control
+     - ``word_col_valid <= pre_total[LIST-1:0];``
+     - ``word_col_valid <= '1;``
+     - ``mb_bira``
+     - not run (unit not joined)
+   * - m56
+     - ``mbist_seq``
+     - control
+     - ``if (abort_take) begin``
+     - ``if (!(abort_take)) begin``
+     - ``mb_run_length``
+     - killed
+   * - m57
+     - ``mbist_regs``
+     - control
+     - ``irq_enable_q <= pwdata[CTRL_IRQ_EN];``
+     - ``irq_enable_q <= '0;``
+     - ``mb_post_default``
+     - killed
+   * - m58
+     - ``mbist_bira``
+     - data
+     - ``slot_good <= good_next;``
+     - ``slot_good <= '0;``
+     - ``mb_bira``
+     - not run (unit not joined)
+   * - m59
+     - ``mbist_regs``
+     - control
+     - ``apb_rsp.pready  = rst_n;``
+     - ``apb_rsp.pready  = '0;``
+     - ``mb_post_default``
+     - killed
+   * - m60
+     - ``mbist_bira``
+     - control
+     - ``active = n < orders(CFG.mem[m]);``
+     - ``active = '0;``
+     - ``mb_bira``
+     - not run (unit not joined)
+   * - m61
+     - ``mbist_agen``
+     - data
+     - ``level_mask_q     <= new_mask;``
+     - ``level_mask_q     <= '1;``
+     - ``mb_repair_random``
+     - waived
+   * - m62
+     - ``mbist_cmp``
+     - data
+     - ``read_tag[0]      <= '0;``
+     - ``read_tag[0]      <= '1;``
+     - ``mb_fail_log``
+     - waived
+   * - m63
+     - ``mbist_cmp``
+     - data
+     - ``compare_data              <= '0;``
+     - ``compare_data              <= '1;``
+     - ``mb_fail_log``
+     - equivalent (eqy)
+   * - m64
+     - ``mbist_bira``
+     - data
+     - ``slot_rank <= '0;``
+     - ``slot_rank <= '1;``
+     - ``mb_bira``
+     - equivalent (eqy), not in CI
+   * - m65
+     - ``mbist_collar``
+     - data
+     - ``row_hit   = 1'b1;``
+     - ``row_hit   = 1'b0;``
+     - ``mb_repair_random``
+     - killed
+   * - m66
+     - ``mbist_cmp``
+     - data
+     - ``entries  <= '0;``
+     - ``entries  <= '1;``
+     - ``mb_fail_log``
+     - killed
+
+A mutant that no test can catch is settled in ``dv/mutant_notes.list``, either
+by an eqy proof that ``make mutants`` runs in the mutant's copy or by a waiver
+with its reason, two at most for the memory BIST. The configs leave the state
+that the mutant touches unmatched, together with the valid flags that gate it,
+so that PDR proves the reachable states instead of cutting them. The collar
+config reads the collar of memory 0 with its RAM wrappers as black boxes, so
+the wrapper pins are compared in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - mutant
+     - settled by
+     - reason
+   * - m39
+     - eqy, ``lb_mbist_collar.eqy``
+     - The read remap takes data bits below D and shifts of at most
+       SPARE_IOS, so ``d + s`` never reaches C and both conditions are always
+       true.
+   * - m45
+     - eqy, ``lb_mbist_collar.eqy``
+     - The test copy of the write enable is read only while ``test_valid`` is
+       set, and every operation that sets ``test_valid`` also loads it.
+   * - m63
+     - eqy, ``lb_mbist_cmp_compare.eqy``
+     - The compare register is loaded by every read that reaches the compare
+       stage, and the fail flag and vector read it only in the next cycle.
+   * - m64
+     - eqy, ``lb_mbist_bira.eqy``
+     - The slot ranks are loaded in every cycle, and in the first cycle after
+       reset no spare row slot is good and no order is chosen, so the reset
+       value never reaches the record.
+
+The proofs took about 90 s each for m39 and m45, about 25 minutes for m63 and
+about 15 minutes for m64, on a machine shared with other jobs, and m63 took
+504 s in the last ``.ci/run``. Each config was also run on a mutant that is not
+equivalent (m65 for the collar, m66 for the compare), and eqy reported
+it.
+
+``make mutants`` in the last ``.ci/run`` ran the 19 rows of the units that
+have joined (``mbist_regs``, ``mbist_seq``, ``mbist_agen``, ``mbist_cmp`` and
+``mbist_collar``): 14 were killed, m39, m45 and m63 were proved equivalent, m61
+was waived and m62 survived. m62 sets the reset value of the first tag stage of
+the read pipeline, which every read that the stage marks valid overwrites and
+which the later stages copy only with that valid bit, so it cannot reach a
+compare. Its eqy proof did not finish within 20 minutes, and it is the
+block's second waiver. The 11 rows of ``mbist_bira`` wait for the unit to join,
+now that ``mb_bira`` passes. m64 of them is proved equivalent outside CI, and
+m43 (the bad-row map reset to all ones) has no catching check yet: the
+sequencer reads the map only after a clear, and ``mb_bira`` does not read it
+between a reset and the next clear.
+
 Layout
 ------
 
@@ -663,7 +963,10 @@ has four levels on ``rst_n``.
 Layout status
 ~~~~~~~~~~~~~
 
-@LAYOUTSTATUS@
+``make pnr-lb_mbist_top`` has not yet completed a routed layout, so no routed
+figures are given here and ``pnr_report.tcl`` has not run on this block. The
+third attempt placed the macros and the cells, passed clock tree synthesis and
+hold repair, and was in detailed routing when this was written.
 
 The first attempt placed the three macros and the cells and reached clock tree
 synthesis, where setup repair reached +3 ps at WC with the reset chain as the
@@ -747,4 +1050,5 @@ Known issues
        flop can go metastable when a controller reset gives back a memory
        under test. There is no reset-domain crossing check of the two resets.
    * - layout
-     - @PNRKNOWN@
+     - No routed layout yet (see Layout). The second attempt stalled in hold repair
+       at −274 ps, and the third was still routing.

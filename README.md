@@ -267,12 +267,12 @@ interval) and in full on the former stitching (`make faults-full`).
 | `rtl/` line and branch coverage, `lb_mbist_top` | 100% of lines (559 of 559), 100% of branches (358 of 358), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
 | cover points of the memory BIST test plan | 44 of 44 hit | every one | `make coverage` |
 | memory BIST formal proofs | remap and functional port full (PDR); analysis covers its fails bounded at depth 32; run length bounded at depth 58 (fixed program) and 36 (free program) | every proof decided and passing | `make formal` |
-| memory BIST deliberate test bugs (mutants) | @MUT@ | at most 2 waived | `make mutants` |
+| memory BIST deliberate test bugs (mutants) | 30 drawn for the block. Of the 19 rows of the units that have joined, 14 killed, 3 proved equivalent by eqy (m39, m45, m63), 2 waived (m61, m62). The 11 rows of the analysis unit have not joined yet (known issue) | at most 2 waived | `make mutants` |
 | `lb_mbist_top` synthesis on ASAP7, 600 MHz, before placement | 23,733 cells (three macros included), 7,066 µm² (3,772 of them macros), worst setup slack +440 ps at the slow corner | no negative slack | `make synth` |
-| `lb_mbist_top` layout, slow and fast corners | @PNR@ | every net routed, no DRC violation, no negative slack | `make pnr` |
+| `lb_mbist_top` layout, slow and fast corners | not finished: the third attempt was in detailed routing when this was written, after the second attempt stalled in hold repair at −274 ps after clock tree synthesis (setup met there). Placement of the three macros and the cells, and setup after clock tree synthesis, are clean | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_mbist_top`, POST with a repairable fault map, then functional traffic | repaired and verified (memory 1: spare row 0 for row 40, spare IO 0 for column 5), 26,562 cycles as the formula gives, 7,197 writes and 4,762 reads all correct | correct | `make gls` |
 | synthesized `lb_mbist_top` started from X (Icarus) | every control output known from the reset on (1,005 cycles) | known | `make gls` |
-| `.ci/run` from a fresh clone with an empty HOME | @CI@ | well inside two hours on two cores, aim half an hour | `.ci/run` |
+| `.ci/run` from a fresh clone with an empty HOME | 2,892 s on 8 cores shared with a layout run: 125 passed, 1 failed (test 1,268 s, formal 486 s, mutants 1,097 s). The one failure was the surviving mutant m62, waived afterwards with its reason; the run was not repeated. Not measured on two cores | well inside two hours on two cores, aim half an hour | `.ci/run` |
 
 ## Known issues
 
@@ -324,7 +324,7 @@ split of the undetected faults.
   joined `make mutants`, because its unit test passed only at the end of the
   work. One of them (m43, a reset value of the bad-row map) has no catching
   check yet, and m61 is waived (see the memory BIST verification document).
-- @PNRISSUE@
+- The layout of `lb_mbist_top` (`make pnr`) is not finished. The first attempt was stopped at clock tree synthesis for a reset fanout fix, the second stalled in hold repair at −274 ps on input paths with zero minimum delay, and the third, with input minimum delays that credit part of the neighbours' clock insertion delay, was still routing.
 - The memory BIST's analysis and run-length proofs are bounded (depths 32,
   58 and 36), and the run-length proof with a fixed program completes only
   runs without a verify pass within its depth.
@@ -336,4 +336,4 @@ split of the undetected faults.
   signal in the same time step win. The analysis unit testbench lowered
   `fail_valid` that way and lost every back-to-back fail until it was changed;
   other testbenches may be exposed to the same fault.
-- @CIISSUE@
+- `.ci/run` was last measured on two cores at 3,656 s before the memory BIST joined it, against the aim of half an hour. With the memory BIST it took 2,892 s on eight shared cores, and its two-core time was not measured. The memory BIST adds two testbench builds, five proofs of about 20 s each and 19 mutants, three of them eqy proofs (m63 took 504 s).
