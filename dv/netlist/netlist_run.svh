@@ -27,24 +27,28 @@
     return prog;
   endfunction
 
-  // +netlist=default|mixed, +patterns=P and +intervals=I override the counts, +hold=off|on
-  // sets the hold density to zero or to that of the POST program, and +weights=uniform puts
-  // every chain on weight 1/2
+  // +netlist=default|mixed, +patterns=P and +intervals=I override the counts, +density=D and
+  // +hold_enable=H (hex) the holding, +hold=off|on sets the hold density to zero or to that
+  // of the POST program, and +weights=uniform puts every chain on weight 1/2
   task automatic netlist_run();
     lb_prog_t prog;
     string kind;
     string hold;
     string weights;
     int unsigned count;
+    logic [NUM_CHAINS-1:0] enable;
     if (!$value$plusargs("netlist=%s", kind)) kind = "default";
     prog = CFG.post;
     if (kind == "mixed") prog = netlist_mixed_program(prog);
     else sb.check(kind == "default", 0, $sformatf("unknown netlist run %s", kind));
     if ($value$plusargs("patterns=%d", count)) prog.patterns = PATTERN_W'(count);
     if ($value$plusargs("intervals=%d", count)) prog.intervals = 4'(count);
+    if ($value$plusargs("density=%d", count)) prog.hold_density = DENSITY_W'(count);
+    if ($value$plusargs("hold_enable=%h", enable)) prog.hold_enable = enable;
     if ($value$plusargs("hold=%s", hold)) begin
       sb.check(hold == "off" || hold == "on", 0, $sformatf("unknown hold switch %s", hold));
-      prog.hold_density = hold == "off" ? DENSITY_W'(0) : CFG.post.hold_density;
+      if (hold == "off") prog.hold_density = DENSITY_W'(0);
+      else if (!$value$plusargs("density=%d", count)) prog.hold_density = CFG.post.hold_density;
     end
     if ($value$plusargs("weights=%s", weights)) begin
       sb.check(weights == "uniform" || weights == "post", 0,

@@ -1,8 +1,11 @@
 // CUT flop toggles per shift edge, holding off and on, at the default shift and window
 
   // One run: toggles of the shift edges of loads 1 to N-1, which both unload a response and
-  // load a pattern, and the rate at which neighbouring unload samples differ
-  task automatic measure_toggles(lb_prog_t prog, output real per_shift, output real differ_rate);
+  // load a pattern, the rate at which neighbouring unload samples differ, and per chain the
+  // rates at which neighbouring load and unload bits differ
+  task automatic measure_toggles(lb_prog_t prog, output real per_shift, output real differ_rate,
+                                 output real load_rate[NUM_CHAINS],
+                                 output real unload_rate[NUM_CHAINS]);
     longint unsigned cycle0;
     longint unsigned cycle;
     longint unsigned period;
@@ -20,8 +23,13 @@
     bit flag_last;
     bit first;
     chains_t so_last;
+    chains_t si_last;
     chains_t valid;
     chains_t observed;
+    chains_t loaded;
+    longint unsigned load_changes[NUM_CHAINS];
+    longint unsigned unload_changes[NUM_CHAINS];
+    longint unsigned chain_pairs[NUM_CHAINS];
     period = longint'(prog.shift_len) * prog.shift_div + prog.window;
     load_cycles = longint'(prog.shift_len) * prog.shift_div;
     loads = int'(prog.patterns) * int'(prog.intervals);
@@ -33,6 +41,12 @@
     flag_last = 1'b0;
     first = 1'b1;
     so_last = '0;
+    si_last = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      load_changes[c] = 0;
+      unload_changes[c] = 0;
+      chain_pairs[c] = 0;
+    end
     @(negedge clk iff cut_req.test_mode);
     cycle0 = edge_count;
     forever begin
@@ -61,28 +75,56 @@
       if (load >= 1 && offset % prog.shift_div == 0) begin
         sample = int'(offset / prog.shift_div);
         observed = cut_so;
+        loaded = cut_req.si;
         for (int c = 0; c < NUM_CHAINS; c++) valid[c] = sample < int'(CFG.chain_length[c]);
         valid &= ~prog.x_mask[(load-1)/int'(prog.patterns)];
         if (sample > 0) begin
           differ += $countones((observed ^ so_last) & valid);
           pairs += $countones(valid);
+          for (int c = 0; c < NUM_CHAINS; c++) begin
+            if (sample < int'(CFG.chain_length[c])) begin
+              load_changes[c] += longint'(loaded[c] ^ si_last[c]);
+              unload_changes[c] += longint'(observed[c] ^ so_last[c]);
+              chain_pairs[c]++;
+            end
+          end
         end
         so_last = observed;
+        si_last = loaded;
       end
     end
     per_shift = real'(shift_toggles) / real'(shift_edges);
     differ_rate = real'(differ) / real'(pairs);
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      load_rate[c] = real'(load_changes[c]) / real'(chain_pairs[c]);
+      unload_rate[c] = real'(unload_changes[c]) / real'(chain_pairs[c]);
+    end
   endtask
 
+  // +density=D and +hold_enable=H (hex) measure the POST program with other holding
   task automatic toggles();
     lb_prog_t prog;
-    int unsigned densities[5] = '{0, 4, 8, 12, 15};
-    real per_shift[2][5];
-    real differ[2][5];
+    int unsigned densities[$] = '{0, 4, 8, 12, 15};
+    real per_shift[2][16];
+    real differ[2][16];
+    real load_rate[2][16][NUM_CHAINS];
+    real unload_rate[2][16][NUM_CHAINS];
+    int unsigned post_index;
     real ratio;
     int unsigned patterns;
+    int unsigned density;
+    logic [NUM_CHAINS-1:0] enable;
+    bit listed;
     watchdog_limit = 64'd20_000_000;
     if (!$value$plusargs("patterns=%d", patterns)) patterns = 256;
+    if (!$value$plusargs("density=%d", density)) density = int'(CFG.post.hold_density);
+    if (!$value$plusargs("hold_enable=%h", enable)) enable = CFG.post.hold_enable;
+    listed = 1'b0;
+    foreach (densities[i]) listed |= densities[i] == density;
+    if (!listed) begin
+      densities.push_back(density);
+      densities.sort();
+    end
     sb.check(!CFG.post_enable, 0, "toggles needs the build without POST");
     reset_block(5);
     check_release_without_post();
@@ -95,7 +137,7 @@
         prog.patterns = PATTERN_W'(patterns);
         prog.intervals = 4'd1;
         prog.hold_density = DENSITY_W'(densities[i]);
-        prog.hold_enable = '1;
+        prog.hold_enable = enable;
         if (weights == 0) begin
           prog.weight_plane = LB_PROG_DEFAULT.weight_plane;
           prog.run_length = LB_PROG_DEFAULT.run_length;
@@ -103,7 +145,8 @@
         $display("%0d: %s weights: %s", edge_count, weights == 0 ? "uniform" : "POST",
                  describe(prog));
         fork
-          measure_toggles(prog, per_shift[weights][i], differ[weights][i]);
+          measure_toggles(prog, per_shift[weights][i], differ[weights][i], load_rate[weights][i],
+                          unload_rate[weights][i]);
           run_program(prog);
         join
       end
@@ -125,11 +168,26 @@
 
     // The target applies at the density of the POST program
     ratio = -1.0;
+    post_index = 0;
     foreach (densities[i]) begin
-      if (densities[i] == int'(CFG.post.hold_density)) ratio = per_shift[1][i] / per_shift[1][0];
+      if (densities[i] == density) begin
+        ratio = per_shift[1][i] / per_shift[1][0];
+        post_index = i;
+      end
     end
+
+    // Chains whose load and unload bits rarely differ gain little from holding
+    $display("POST weights, neighbouring bits that differ per chain, hold off and at density %0d",
+             density);
+    $display("chain  held  load off  unload off  load on  unload on");
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      $display("%5d  %4s  %8.3f  %10.3f  %7.3f  %9.3f", c, enable[c] ? "yes" : "no",
+               load_rate[1][0][c], unload_rate[1][0][c], load_rate[1][post_index][c],
+               unload_rate[1][post_index][c]);
+    end
+    $display("");
     sb.check(ratio >= 0.0, edge_count, "the POST density was not measured");
-    $display("POST density %0d: %.1f%% of the hold-off figure, target at most 30%%",
-             CFG.post.hold_density, 100.0 * ratio);
+    $display("POST density %0d, hold enable %h: %.1f%% of the hold-off figure, target at most 30%%",
+             density, enable, 100.0 * ratio);
     sb.check(ratio <= 0.30, edge_count, "toggle target missed at the POST density");
   endtask
