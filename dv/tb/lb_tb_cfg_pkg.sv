@@ -55,7 +55,7 @@ package lb_tb_cfg_pkg;
     prog.se_trail = 4'd2;
     prog.patterns = 16'd512;
     prog.intervals = 4'd8;
-    prog.hold_density = 4'd12;
+    prog.hold_density = 4'd13;
     prog.hold_enable = '1;
     prog.run_length = POST_RUN_LENGTH;
     prog.rereset = 8'd16;
