@@ -111,8 +111,9 @@ stitching, each with the case that it answers.
      - None in the architecture. The CUT model is built as a plausible
        controller before measuring, and the ratio is measured and a miss
        listed.
-     - ``make toggles``: 33.7% of the hold-off figure at d = 12 on the
-       stitching by preferred weight (S2), missed, and 28.1% before it
+     - ``make toggles``: 27.9% of the hold-off figure at d = 13 on the
+       stitching by preferred weight (S2), where d = 12 gave 33.7%, and 28.1%
+       at d = 12 before it
    * - DR11
      - At d = 12 neighbouring bits of one chain differ with probability 0.125,
        so a decoder whose select register sits in consecutive cells almost
@@ -302,7 +303,8 @@ stitching, each with the case that it answers.
        and unequal lengths.
      - ``cut`` (every state bit on exactly one cell of its own domain),
        ``post_default``, ``netlist_sig_default``, ``netlist_sig_mixed``,
-       ``make faults``, ``make toggles`` (the toggle ratio rose to 33.7%)
+       ``make faults``, ``make toggles`` (the toggle ratio rose to 33.7% at
+       d = 12, so the POST program now holds at d = 13)
 
 Memory BIST
 -----------

@@ -164,7 +164,7 @@ POST program
 
 The POST program is ``post_program()`` of the testbench configuration package.
 It runs the default configuration (4,096 patterns in 8 intervals of 512,
-L = 256, D = 4, W = 24) with 4 core and 4 half pulses, hold density 12 on every
+L = 256, D = 4, W = 24) with 4 core and 4 half pulses, hold density 13 on every
 chain, and the X chain (chain 21) masked in every interval. Four pulses per
 domain fit the 24-cycle window because SE_LEAD is 3 and SE_TRAIL is 2, which
 makes W_min exactly 24 (STAGGER and SE_SETTLE stay at 4, SO_RELEASE at 2).
@@ -281,12 +281,128 @@ Set 1 puts the chains of cells that prefer zeros at 1/8 and those of cells that
 prefer ones at 7/8. The X chain is weighted too, because its cells feed the
 logic even though its unload is masked.
 
-Holding stays on every chain at density 12. On the former stitching, leaving
-the chains with the wide comparators unheld at density 14, which still meets
-the toggle target, was estimated at 86.5% stuck-at against 87.5% with every
-chain held at density 12, and was not taken. That estimate used 400 sampled
-faults and 2,048 patterns drawn in Python with the chosen weights and a hold
-model, not the RTL's patterns, so it only ranks the two choices.
+Holding runs on every chain at density 13. At density 12 the stitching by
+preferred weight gave a toggle ratio of 33.7% against at most 30%, because the
+chains of strongly weighted cells toggle little even with holding off, so the
+hold-off figure fell more than the hold-on one. We measured the candidates
+below on the committed stitching and weight sets and took the one that meets
+the four targets with the most margin, where the margin of a candidate is its
+smallest distance to one of the targets (toggle ratio, stuck-at test coverage,
+weighted-over-uniform gain and hold cost), each in points:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 11 17 17 14 11 8
+
+   * - candidate
+     - toggle ratio
+     - stuck-at test coverage
+     - transition test coverage
+     - weighted over uniform
+     - hold cost
+     - margin
+   * - density 12, every chain (the former program)
+     - 33.7%
+     - 95.94% (1,819, 94.95 to 96.74)
+     - 73.70% (1,202, 71.51 to 75.78)
+     - +6.28 (+4.98 to +7.58)
+     - −0.95 (−1.80 to −0.10)
+     - misses 30%
+   * - density 13, every chain (shipped)
+     - 27.9%
+     - 95.57% (1,812, 94.55 to 96.41)
+     - 73.39% (1,197, 71.19 to 75.48)
+     - +5.91 (+4.58 to +7.23)
+     - −0.58 (−1.44 to +0.28)
+     - 0.57
+   * - density 14, every chain
+     - 22.2%
+     - 95.20% (1,805, 94.14 to 96.07)
+     - 71.98% (1,174, 69.75 to 74.11)
+     - +5.54 (+4.21 to +6.87)
+     - −0.21 (−1.09 to +0.67)
+     - 0.20
+   * - density 15, every chain
+     - 16.5%
+     - 94.57% (1,793, 93.45 to 95.50)
+     - 70.14% (1,144, 67.87 to 72.31)
+     - +4.91 (+3.52 to +6.29)
+     - +0.42 (−0.54 to +1.38)
+     - misses 95% and 5 points
+   * - density 15, chains 3, 11, 17, 18, 19 and 31 unheld
+     - 29.0%
+     - 94.46% (1,791, 93.34 to 95.40)
+     - 70.45% (1,149, 68.19 to 72.61)
+     - +4.80 (+3.40 to +6.20)
+     - +0.53 (−0.43 to +1.49)
+     - misses 95% and 5 points
+   * - cells of each chain in state order, density 12
+     - 31.5%
+     - not graded
+     - not graded
+     - not graded
+     - not graded
+     - misses 30%
+   * - cells of each chain in state order, density 13 or above
+     - not measured
+     - not measured
+     - not measured
+     - not measured
+     - not measured
+     -
+
+The toggle ratio is the mean CUT toggles per shift cycle at the candidate's
+holding against the same program with holding off (``make toggles``, 256 POST
+patterns). The candidates other than the shipped program were run as
+``dv/toggle/run.sh +density=D +hold_enable=H``, which measures the same program
+with other holding. The fault figures are the 2,000-fault samples of ``make
+faults`` (seed 1, so every candidate is graded on the same faults, 1,896 stuck-at
+and 1,631 transition faults not proven untestable). The counts are the detected
+faults, and the intervals are 95% intervals of the coverage or of the paired
+difference. The gain and the hold cost are in points of stuck-at test
+coverage, and a negative hold cost means that holding detected more faults.
+The uniform log (uniform weights, no holding) and the hold-off log (the POST
+weights without holding) do not depend on the holding, so one run of each
+served every candidate. They detected 1,700 and 1,801 of the 1,896 stuck-at
+faults. The POST log of each candidate came from ``netlist_run +density=D
++hold_enable=H`` or, for densities 14 and 15, from the ``post_default`` run of
+``make golden`` with that density in the program. At density 13 both were run,
+and their logs are identical byte for byte.
+Each grade was run with ``dv/fault/run.sh weighted``, ``uniform`` and ``hold``
+and ``KEEP_LOGS=1`` on those logs.
+
+Up to density 14 holding detects more stuck-at faults than the same program
+without holding, but the stuck-at figure falls as the density rises (1,819
+detected at 12, 1,812 at 13, 1,805 at 14 and 1,793 at 15), while the
+transition intervals of all densities overlap. Density 14 has the larger
+toggle margin, but its stuck-at figure lies 0.20 points above
+95%, against 0.57 points at density 13, so density 13 has the most margin.
+Note that the lower end of the stuck-at interval at density 13 lies below 95%,
+so the sample does not show the target met with 95% confidence.
+
+With density 13 in the program, ``make golden`` regenerated the golden
+signatures, and ``post_default``, ``post_retry``, ``start_collisions_post``,
+``reset_cases_post``, ``hold_range``, ``netlist_sig_default``,
+``netlist_sig_mixed``, ``fault_grade`` and ``xcheck`` passed. The CUT
+self-test (``cut``) does not read the program and was not run again.
+
+For holding chosen per chain, ``make toggles`` prints for every chain how
+often neighbouring load bits and neighbouring unload bits differ, with holding
+off and at the program's density. With holding off, the load bits of every
+chain differ at a rate of 0.36 to 0.50 in those 256 patterns (weight sets 0
+and 1), so no chain is without shift activity to hold. We left unheld the six chains with the
+lowest sum of the two rates (0.60 to 0.71, against 0.72 to 1.00 for the other
+chains) and held the rest at density 15. That candidate meets the toggle
+target by 1.0 point only and misses the stuck-at and gain targets, so no
+other per-chain selection was tried.
+
+The state-order candidate keeps the chains of the committed stitching but
+places the cells of each chain in the order of their state bits. A trial plan
+of that kind gave 31.5% at density 12 (29.9% for uniform weights), which is
+2.2 points below the committed stitching, less than the 5.8 points that one
+density step gives. Its plan changes the netlist and every log, so it was
+not built again, and it has neither a grade nor a figure at a higher density,
+because the time went to the density and per-chain candidates.
 
 The X masks stay the same in every interval. The X chain (chain 21) must be
 masked in every interval (configuration error UNMASKED_X), and no other chain
@@ -1619,12 +1735,12 @@ Measured figures
      - 4,293,689 cycles
      - formula exactly
      - ``post_default``
-   * - mean CUT toggles per shift cycle, hold on at d = 12 against hold off
-     - 33.7% (POST weights), 31.8% (uniform)
-     - at most 30%, missed
+   * - mean CUT toggles per shift cycle, hold on at d = 13 against hold off
+     - 27.9% (POST weights), 26.0% (uniform)
+     - at most 30%
      - ``make toggles``
-   * - same at d = 4, 8 and 15 (POST weights)
-     - 78.1%, 56.0%, 16.5%
+   * - same at d = 4, 8, 12 and 15 (POST weights)
+     - 78.1%, 56.0%, 33.7%, 16.5%
      -
      - ``make toggles``
    * - CUT response differ rate, hold off
@@ -1685,38 +1801,56 @@ and 504,184 transition faults), so the two samples hold different faults:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - 4,096 patterns, ``make faults``
-     - former stitching
-     - stitching by preferred weight
+     - former stitching, d = 12
+     - preferred weight, d = 12
+     - preferred weight, d = 13 (shipped)
    * - stuck-at, every fault
      - 87.90% (86.4 to 89.3)
      - 90.95% (1,819 of 2,000, 89.6 to 92.1)
+     - 90.60% (1,812 of 2,000, 89.2 to 91.8)
    * - stuck-at, without proven-untestable faults
      - 92.58% (91.3 to 93.7)
      - 95.94% (1,819 of 1,896, 95.0 to 96.7)
+     - 95.57% (1,812 of 1,896, 94.6 to 96.4)
    * - transition, every fault
      - 55.95% (53.8 to 58.1)
      - 60.10% (1,202 of 2,000, 57.9 to 62.2)
+     - 59.85% (1,197 of 2,000, 57.7 to 62.0)
    * - transition, without proven-untestable faults
      - 64.35% (62.1 to 66.6)
-     - 68.96% (1,202 of 1,743, 66.8 to 71.1)
+     - 73.70% (1,202 of 1,631, 71.5 to 75.8)
+     - 73.39% (1,197 of 1,631, 71.2 to 75.5)
    * - stuck-at, uniform without holding
      - 84.00% (82.3 to 85.5)
      - 85.00% (1,700 of 2,000, 83.4 to 86.5)
-   * - weighted over uniform
+     - the same log
+   * - weighted over uniform, fault coverage
      - +3.90 points (+2.7 to +5.1)
      - +5.95 points (+4.72 to +7.18)
-   * - hold cost
+     - +5.60 points (+4.35 to +6.85)
+   * - weighted over uniform, test coverage
+     - not graded
+     - +6.28 points (+4.98 to +7.58)
+     - +5.91 points (+4.58 to +7.23)
+   * - hold cost, fault coverage
      - +0.20 points (−0.56 to +0.96)
      - −0.90 points (−1.71 to −0.09)
+     - −0.55 points (−1.36 to +0.26)
+   * - hold cost, test coverage
+     - not graded
+     - −0.95 points (−1.80 to −0.10)
+     - −0.58 points (−1.44 to +0.28)
 
-The new figures come from ``make faults`` run mode by mode (``dv/fault/run.sh
-weighted``, ``uniform`` and ``hold`` with ``JOBS=2``) on logs that were run
-side by side beforehand and reused with ``KEEP_LOGS=1``. The uniform log does
-not depend on the weight sets, and every log was run on the committed
-stitching and sets. The full lists have not been graded on the new stitching.
+The two columns of the stitching by preferred weight were graded by the grader
+of this tree on the logs of the candidates of section POST program
+(``dv/fault/run.sh weighted``, ``uniform`` and ``hold`` with ``KEEP_LOGS=1``).
+At density 12 an earlier grade of the same program gave the same detected
+counts, but left more transition faults unproven (1,743, so 68.96%), and the
+former-stitching column comes from grades of that time. The full lists have
+not been graded on the new stitching.
 
 The coverage figures of ``make faults-full`` are over the full collapsed lists
 (365,966 stuck-at and 501,652 transition faults), so they carry no sampling
@@ -1965,15 +2099,26 @@ Known issues
        but not propagated, and every one has a one-frame test by simulation or
        SAT. Most sit behind the wide comparators and decoders of the CUT. We
        reason, without having measured it, that a per-chain weight cannot bias
-       them because one chain carries compare bits of both polarities.
+       them because one chain carries compare bits of both polarities. The
+       2,000-fault sample of the shipped program (stitching by preferred
+       weight, density 13) gives 95.57% (1,812 of 1,896, 94.55 to 96.41,
+       ``make faults``), and the full lists have not been graded on it.
    * - transition test coverage 68.43% against 85%
      - Missed after the same two programs (68.43%, 277,781 of 405,945, fault
        coverage 55.37% of 501,652, ``make faults-full``). Of the 128,164
        undetected faults that are not proven untestable, 68,158 never made a
-       transition and 60,006 were launched but not propagated.
+       transition and 60,006 were launched but not propagated. On the stitching
+       by preferred weight the best figure is 73.70% (1,202 of 1,631) at
+       density 12, and the shipped program at density 13 gives 73.39% (1,197
+       of 1,631, ``make faults``), where 187 of the 434 undetected faults that
+       are not proven never made a transition and 247 were launched but not
+       propagated. After three rounds of levers no further attempt was
+       made.
    * - weighted over uniform +4.13 points against 5
      - Missed after the same two programs (+4.13 points of test coverage,
-       +3.94 points of fault coverage, ``make faults-full``).
+       +3.94 points of fault coverage, ``make faults-full``). The sample of the
+       shipped program gives +5.91 points of test coverage (+4.58 to +7.23,
+       ``make faults``).
    * - two mutants waived (m05, m19)
      - Each is equivalent only inside ``lb_core``, and a miter of two copies of
        ``lb_core`` did not decide within the time a mutant may take (see
@@ -2022,16 +2167,15 @@ Known issues
        may stall after the edges it counts, so this is not a fault against
        the specification. The proof therefore checks nothing about the bridge
        at other ratios, the bound after a TAP reset included.
-   * - toggle ratio 33.7% against 30% on the new stitching
-     - ``make toggles`` gives 1,061.0 toggles per shift at density 12 against
-       3,151.6 with holding off (256 POST patterns), where the former stitching
-       gave 28.1%. The chains of strongly weighted cells toggle little without
-       holding, so the hold-off figure fell more than the hold-on figure.
-       Density 15 gives 16.5%. A trial plan with the same chains but the cells
-       of each chain in state order gave 31.5% (and 29.9% for uniform
-       weights) and was not kept, because it still misses the target and
-       would need every figure measured again. A higher POST density has not
-       been tried.
+   * - toggle ratio measured on weight sets 0 and 1 only
+     - ``make toggles`` runs 256 POST patterns, and the schedule gives each set
+       128, so sets 2 and 3 are not in the ratio of 27.9% at density 13.
+   * - hold densities compared on samples
+     - The candidates of section POST program were graded on 2,000-fault
+       samples, and the stuck-at intervals of densities 13 and 14 overlap.
+       The cells of each chain in state order were measured at density 12 only
+       (31.5%, an earlier trial plan), not with a higher density, and not
+       graded.
    * - 72 input register cells on the X chain
      - The 32 chains cannot hold every core cell outside the X chain in the
        core domain, so the X chain also carries 72 core input register cells

@@ -231,21 +231,24 @@ over every fault beside it. The grader's document and Lindsborg-LBIST
 verification, section Fault grading, define both and list the proofs.
 
 The CUT's scan chains are now stitched by preferred weight, with the cells
-that can capture an X on chain 21 alone. The full fault lists were graded on
-the former stitching only, so the targets are given twice: sampled on the
-current stitching (`make faults`, 2,000 faults of each list, 95% Wilson
-interval) and in full on the former stitching (`make faults-full`).
+that can capture an X on chain 21 alone, and the POST program holds every
+chain at density 13. The full fault lists were graded on the former stitching
+and density 12 only, so the targets are given twice: sampled on the shipped
+program (`make faults`, 2,000 faults of each list, 95% Wilson interval) and in
+full on the former stitching (`make faults-full`). Lindsborg-LBIST
+verification, section POST program, compares the hold densities and the other
+candidates that were measured.
 
 | figure | value | target | measured by |
 | --- | --- | --- | --- |
 | default POST run length (4,096 patterns, L = 256, D = 4, W = 24) | 4,293,689 cycles = 4,292,608 + 24 + 1,024 + 16 + 16 + 1 | formula exactly | `make test TESTS=post_default` |
 | interval signatures, RTL against the kyupy netlist and fold model | bit for bit on every interval checked (POST program cut to 2 intervals of 64 patterns, and a mixed run with unequal chains, holding and a set switch on a reseed) | bit for bit | `make test TESTS="netlist_sig_default netlist_sig_mixed"` |
 | chains that can capture an X (4 core then 4 half pulses) | 21, equal to `x_source_chains` | contained | `make xreach` |
-| mean CUT toggles per shift cycle, hold on (d = 12) against hold off | 33.7% (28.1% on the former stitching) | at most 30%, missed | `make toggles` |
-| stuck-at, 4,096 POST patterns, current stitching, sample | test coverage 95.94% (1,819 of 1,896, 94.95 to 96.74), fault coverage 90.95% (1,819 of 2,000) | 95% test coverage | `make faults` |
-| transition, same, every consecutive pulse pair of 4 core and 4 half pulses, sample | test coverage 68.96% (1,202 of 1,743, 66.75 to 71.09), fault coverage 60.10% (1,202 of 2,000) | 85%, missed | `make faults` |
-| weighted over uniform stuck-at, sample | +5.95 points of fault coverage (+4.72 to +7.18, 142 faults detected only by the weighted patterns, 23 only by the uniform ones) | at least 5 | `make faults` |
-| stuck-at cost of holding at d = 12, sample | −0.90 points (−1.71 to −0.09) | at most 2 | `make faults` |
+| mean CUT toggles per shift cycle, hold on (d = 13) against hold off | 27.9% (33.7% at d = 12) | at most 30% | `make toggles` |
+| stuck-at, 4,096 POST patterns, shipped program, sample | test coverage 95.57% (1,812 of 1,896, 94.55 to 96.41), fault coverage 90.60% (1,812 of 2,000) | 95% test coverage | `make faults` |
+| transition, same, every consecutive pulse pair of 4 core and 4 half pulses, sample | test coverage 73.39% (1,197 of 1,631, 71.19 to 75.48), fault coverage 59.85% (1,197 of 2,000) | 85%, missed | `make faults` |
+| weighted over uniform stuck-at, sample | +5.91 points of test coverage (+4.58 to +7.23), +5.60 of fault coverage (141 faults detected only by the weighted patterns, 29 only by the uniform ones) | at least 5 | `make faults` |
+| stuck-at cost of holding at d = 13, sample | −0.58 points of test coverage (−1.44 to +0.28), −0.55 of fault coverage | at most 2 | `make faults` |
 | stuck-at, 4,096 POST patterns, former stitching, full collapsed list | test coverage 92.33% (322,657 of 349,453), fault coverage 88.17% (322,657 of 365,966) | 95%, missed | `make faults-full` |
 | transition, same, full list | test coverage 68.43% (277,781 of 405,945), fault coverage 55.37% (277,781 of 501,652) | 85%, missed | `make faults-full` |
 | weighted over uniform stuck-at, former stitching, full list | +4.13 points of test coverage, +3.94 of fault coverage (14,418 faults) | at least 5, missed | `make faults-full` |
@@ -281,21 +284,25 @@ weakness found, with its reason. Lindsborg-LBIST verification and Lindsborg
 memory BIST verification, sections Known issues, give the detail and the cause
 split of the undetected faults.
 
-- The full fault lists have not been graded on the current stitching
+- The full fault lists have not been graded on the shipped program
   (`make faults-full` takes several hours on this machine). On its 2,000-fault
-  samples the stuck-at test coverage is 95.94% with an interval that reaches
-  below 95% (94.95 to 96.74), so the stuck-at target is not yet shown met, and
-  the weighted-over-uniform gain of +5.95 points has an interval from +4.72.
-- Transition test coverage is 68.96% on the sample of the current stitching
-  and 68.43% on the full list of the former one (`make faults`,
-  `make faults-full`) against 85%, after three programs. Most undetected
-  faults are launched but not propagated or never make a transition.
-- The toggle ratio rose to 33.7% with the stitching by preferred weight
-  (`make toggles`), against at most 30% (it was 28.1%). Cells of strongly
-  weighted chains toggle little even without holding, so the hold-off
-  figure fell more than the hold-on one. A trial with the cells of each chain
-  in state order gave 31.5%. A POST hold density of 13 was not tried, because
-  it changes the program and every figure with it.
+  samples the stuck-at test coverage is 95.57% with an interval that reaches
+  below 95% (94.55 to 96.41), so the stuck-at target is not yet shown met, and
+  the weighted-over-uniform gain of +5.91 points has an interval from +4.58.
+- Transition test coverage is 73.39% on the sample of the shipped program
+  (`make faults`, best figure 73.70% on the same sample at density 12) and
+  68.43% on the full list of the former stitching (`make faults-full`)
+  against 85%, after three rounds of levers, and no further attempt was
+  made. Of the 434 undetected sampled faults that are not
+  proven untestable, 187 never made a transition and 247 were launched but not
+  propagated.
+- `make toggles` runs 256 POST patterns, which apply only weight sets 0 and 1
+  of the schedule (128 patterns each), so sets 2 and 3 are not in the toggle
+  ratio.
+- The hold densities were compared on 2,000-fault samples, whose intervals
+  overlap between neighbouring densities. Cells of each chain in state order
+  were measured only at density 12 in an earlier trial (31.5%), and not with
+  a higher density.
 - Chain 21, the X chain, also carries 72 core input-register cells that stay
   unobserved, because the other core cells fill the 21 other core chains.
 - Every proof starts from a free state, and the launch and propagation miters
