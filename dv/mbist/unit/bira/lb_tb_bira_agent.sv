@@ -252,6 +252,17 @@ module lb_tb_bira_agent
     return 1'b1;
   endfunction
 
+  // Until the next TAKE after a reset, no spare row is marked bad and no raw fail is seen,
+  // because only the spare and raw passes that follow a TAKE mark them
+  task automatic check_reset(string when);
+    model.clear();
+    if (bira_bad_rows !== model.bad || bira_fail_seen !== 1'b0) begin
+      $display("ERROR %m %s: bad rows %b, fail seen %b, expected %b and 0", when, bira_bad_rows,
+               bira_fail_seen, model.bad);
+      errors++;
+    end
+  endtask
+
   // Verify pass fails over the data bits change nothing
   task automatic verify_pass();
     repeat ($urandom_range(4)) begin
@@ -288,6 +299,7 @@ module lb_tb_bira_agent
       idle(1 + $urandom_range(2));
       rst_n <= 1'b1;
       idle(2);
+      check_reset("after a reset in the raw pass");
       reset_count++;
       return;
     end
@@ -333,11 +345,12 @@ module lb_tb_bira_agent
     settled           = 1'b0;
     raw_failed        = 1'b0;
     result_repairable = 1'b0;
-    covered_now       = 1'b0;
     void'($urandom(SEED));
     idle(3);
     rst_n <= 1'b1;
     idle(2);
+    model = new(0, 0);
+    check_reset("after the first reset");
 
     while (analyses_done < int'(ANALYSES)) begin
       analysis($urandom_range(int'(CFG.num_mems) - 1));
