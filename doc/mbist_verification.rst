@@ -603,7 +603,7 @@ A unit's rows join ``make mutants`` when the unit is listed in
      - ``spares_seen = '0;``
      - ``spares_seen = '1;``
      - ``mb_bira``
-     - not run (unit not joined)
+     - killed
    * - m38
      - ``mbist_collar``
      - data
@@ -645,14 +645,14 @@ A unit's rows join ``make mutants`` when the unit is listed in
      - ``bad_rows <= '0;``
      - ``bad_rows <= '1;``
      - ``mb_bira``
-     - not run (unit not joined)
+     - killed
    * - m44
      - ``mbist_bira``
      - control
      - ``assign spare_fail = fail_valid && fail_tag.pass == PASS_SPARE && !bira_clear;``
      - ``assign spare_fail = fail_valid && fail_tag.pass != PASS_SPARE && !bira_clear;``
      - ``mb_bira``
-     - not run (unit not joined)
+     - killed
    * - m45
      - ``mbist_collar``
      - data
@@ -673,14 +673,14 @@ A unit's rows join ``make mutants`` when the unit is listed in
      - ``rank[i+1][j] = rank[i][j] || (rank[i][j-1] && uncovered[i]);``
      - ``rank[i+1][j] = rank[i][j] || (rank[i][j-1] || uncovered[i]);``
      - ``mb_bira``
-     - not run (unit not joined)
+     - killed
    * - m48
      - ``mbist_bira``
      - data
      - ``bira_repairable <= repairable;``
      - ``bira_repairable <= '1;``
      - ``mb_bira``
-     - not run (unit not joined)
+     - not run to an outcome (time limit)
    * - m49
      - ``mbist_seq``
      - control
@@ -701,7 +701,7 @@ A unit's rows join ``make mutants`` when the unit is listed in
      - ``pre_valid <= raw_fail;``
      - ``pre_valid <= '1;``
      - ``mb_bira``
-     - not run (unit not joined)
+     - not run to an outcome
    * - m52
      - ``mbist_seq``
      - control
@@ -722,14 +722,14 @@ A unit's rows join ``make mutants`` when the unit is listed in
      - ``pre_row   <= fail_row;``
      - ``pre_row   <= '1;``
      - ``mb_bira``
-     - not run (unit not joined)
+     - not run to an outcome
    * - m55
      - ``mbist_bira``
      - control
      - ``word_col_valid <= pre_total[LIST-1:0];``
      - ``word_col_valid <= '1;``
      - ``mb_bira``
-     - not run (unit not joined)
+     - not run to an outcome
    * - m56
      - ``mbist_seq``
      - control
@@ -750,7 +750,7 @@ A unit's rows join ``make mutants`` when the unit is listed in
      - ``slot_good <= good_next;``
      - ``slot_good <= '0;``
      - ``mb_bira``
-     - not run (unit not joined)
+     - not run to an outcome
    * - m59
      - ``mbist_regs``
      - control
@@ -764,7 +764,7 @@ A unit's rows join ``make mutants`` when the unit is listed in
      - ``active = n < orders(CFG.mem[m]);``
      - ``active = '0;``
      - ``mb_bira``
-     - not run (unit not joined)
+     - not run to an outcome
    * - m61
      - ``mbist_agen``
      - data
@@ -792,7 +792,7 @@ A unit's rows join ``make mutants`` when the unit is listed in
      - ``slot_rank <= '0;``
      - ``slot_rank <= '1;``
      - ``mb_bira``
-     - equivalent (eqy), not in CI
+     - equivalent (eqy), proof not run again since the unit joined
    * - m65
      - ``mbist_collar``
      - data
@@ -849,17 +849,40 @@ equivalent (m65 for the collar, m66 for the compare), and eqy reported
 it.
 
 ``make mutants`` in the last ``.ci/run`` ran the 19 rows of the units that
-have joined (``mbist_regs``, ``mbist_seq``, ``mbist_agen``, ``mbist_cmp`` and
-``mbist_collar``): 14 were killed, m39, m45 and m63 were proved equivalent, m61
-was waived and m62 survived. m62 sets the reset value of the first tag stage of
-the read pipeline, which every read that the stage marks valid overwrites and
-which the later stages copy only with that valid bit, so it cannot reach a
-compare. Its eqy proof did not finish within 20 minutes, and it is the
-block's second waiver. The 11 rows of ``mbist_bira`` wait for the unit to join,
-now that ``mb_bira`` passes. m64 of them is proved equivalent outside CI, and
-m43 (the bad-row map reset to all ones) has no catching check yet: the
-sequencer reads the map only after a clear, and ``mb_bira`` does not read it
-between a reset and the next clear.
+had joined then (``mbist_regs``, ``mbist_seq``, ``mbist_agen``, ``mbist_cmp``
+and ``mbist_collar``): 14 were killed, m39, m45 and m63 were proved
+equivalent, m61 was waived and m62 survived. m62 sets the reset value of the
+first tag stage of the read pipeline, which every read that the stage marks
+valid overwrites and which the later stages copy only with that valid bit, so
+it cannot reach a compare. Its eqy proof did not finish within 20 minutes, and
+it is the block's second waiver.
+
+The 11 rows of ``mbist_bira`` have joined since, so ``make mutants`` now runs
+all 30 rows of the block. Their rows were run with
+``python3 scripts/mutants.py run`` and their ids, which is the run that
+``make mutants`` makes of them, on a machine shared with other jobs:
+m37, m43, m44 and m47 were killed (m37 on the testbench before the reset check
+described below was added). m43 and m47 failed the result checks
+(bad rows and record), and m44 stopped on the unit's own assertion
+``a_spare_row_present``, because raw fails were taken as spare-row fails. m48
+reached the 1,200 s limit before its build had finished, which is no kill, and
+m51, m54, m55, m58 and m60 were not run to an outcome, because the run was
+stopped for time. m64 was proved equivalent by ``lb_mbist_bira.eqy`` before the
+unit joined, and that proof was not run again.
+
+Note that m43 changes the clear branch of the bad-row map (``bira_clear``),
+not its reset value, so every analysis starts with all spare rows marked bad
+and the bad-row compare of ``mb_bira`` fails on the first analysis. The reset
+value itself is on no row of the table, and the sequencer reads the map only
+after a clear. ``mb_bira`` now also checks the unit right after the first reset
+and after every reset in a raw pass: until the next TAKE no spare row may be
+marked bad and no raw fail may be seen, because only the spare and raw passes
+after a TAKE mark them. That check passed on the clean design, and it was not
+run against a mutated reset value.
+
+The time limit of ``mb_bira`` is 1,800 s. Its build alone took 440 to 870 s on
+the shared machine, and mutant runs stopped at the former limits of 600 s (the
+first run of m43) and 1,200 s (m48), which count as no kill.
 
 Layout
 ------
@@ -1026,14 +1049,21 @@ Known issues
 
    * - issue
      - reason
-   * - analysis unit mutants not run
-     - The 11 rows of ``mbist_bira`` have not joined ``make mutants``, because
-       ``mb_bira`` passed only after its stimulus was changed (see Analysis
-       unit test). One of them, m43 (the bad-row map reset to all ones), has
-       no catching check: the sequencer reads the map only after a
-       ``bira_clear``, so it is equivalent at the ports of ``lb_mbist_top``
-       but not at those of the unit, and ``mb_bira`` does not yet read the map
-       between a reset and the next clear.
+   * - analysis unit mutants not all run
+     - Of the 11 rows of ``mbist_bira``, m48 reached the time limit before its
+       build had finished, m51, m54, m55, m58 and m60 were not run to an
+       outcome, and the eqy proof of m64 was not run again since the unit
+       joined (see Mutants). The next ``make mutants`` runs them.
+   * - testbench variables with more than one writer
+     - A search of the testbenches for variables written by more than one
+       process found none in which two writes can meet in one time step, but
+       13 memory BIST variables keep two writers. In ``lb_tb_fv_twins`` an
+       initial block sets five stimulus signals before the first clock edge
+       and an always block drives them afterwards. In ``lb_mbist_env`` the
+       run tracker and the test thread both write the expected flags, the
+       hold windows and the record copies (8 variables), the tracker at clock
+       edges and only while its epoch is current, the test thread 1 ns after a
+       rising edge.
    * - m61 waived
      - It changes only the bits from D up to C of a verify-pass operation,
        which the collar drops on writes and the compare masks on reads. An eqy

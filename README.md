@@ -267,7 +267,7 @@ interval) and in full on the former stitching (`make faults-full`).
 | `rtl/` line and branch coverage, `lb_mbist_top` | 100% of lines (559 of 559), 100% of branches (358 of 358), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
 | cover points of the memory BIST test plan | 44 of 44 hit | every one | `make coverage` |
 | memory BIST formal proofs | remap and functional port full (PDR); analysis covers its fails bounded at depth 32; run length bounded at depth 58 (fixed program) and 36 (free program) | every proof decided and passing | `make formal` |
-| memory BIST deliberate test bugs (mutants) | 30 drawn for the block. Of the 19 rows of the units that have joined, 14 killed, 3 proved equivalent by eqy (m39, m45, m63), 2 waived (m61, m62). The 11 rows of the analysis unit have not joined yet (known issue) | at most 2 waived | `make mutants` |
+| memory BIST deliberate test bugs (mutants) | 30 drawn for the block, all joined. The 19 rows of the other units in the last `.ci/run`: 14 killed, 3 proved equivalent by eqy (m39, m45, m63), 2 waived (m61, m62). The 11 analysis unit rows, run alone with `scripts/mutants.py run`: m37, m43, m44 and m47 killed, m64 proved equivalent by eqy before the unit joined, m48 stopped at the time limit, and m51, m54, m55, m58 and m60 not run (known issue) | at most 2 waived | `make mutants` |
 | `lb_mbist_top` synthesis on ASAP7, 600 MHz, before placement | 23,733 cells (three macros included), 7,066 µm² (3,772 of them macros), worst setup slack +440 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mbist_top` layout, slow and fast corners | not finished: the third attempt was in detailed routing when this was written, after the second attempt stalled in hold repair at −274 ps after clock tree synthesis (setup met there). Placement of the three macros and the cells, and setup after clock tree synthesis, are clean | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_mbist_top`, POST with a repairable fault map, then functional traffic | repaired and verified (memory 1: spare row 0 for row 40, spare IO 0 for column 5), 26,562 cycles as the formula gives, 7,197 writes and 4,762 reads all correct | correct | `make gls` |
@@ -320,10 +320,12 @@ split of the undetected faults.
 - The gate-level POSTs in Verilator use behavioural models of the ASAP7 flops
   and latch, because Verilator runs the library's UDP models with a race
   between flops. The Icarus reset tests use the library's own models.
-- The memory BIST's analysis unit mutants (11 rows of `mbist_bira`) have not
-  joined `make mutants`, because its unit test passed only at the end of the
-  work. One of them (m43, a reset value of the bad-row map) has no catching
-  check yet, and m61 is waived (see the memory BIST verification document).
+- The memory BIST's analysis unit mutants (11 rows of `mbist_bira`) have
+  joined `make mutants`, but only m37, m43, m44 and m47 were run to a kill so
+  far. m48 reached the time limit of `mb_bira` before its build had finished
+  on the shared machine, m51, m54, m55, m58 and m60 were not run, and the eqy
+  proof of m64 was not run again since the unit joined. m61 and m62 are the
+  block's two waivers (see the memory BIST verification document).
 - The layout of `lb_mbist_top` (`make pnr`) is not finished. The first attempt was stopped at clock tree synthesis for a reset fanout fix, the second stalled in hold repair at −274 ps on input paths with zero minimum delay, and the third, with input minimum delays that credit part of the neighbours' clock insertion delay, was still routing.
 - The memory BIST's analysis and run-length proofs are bounded (depths 32,
   58 and 36), and the run-length proof with a fixed program completes only
@@ -333,7 +335,20 @@ split of the undetected faults.
   flop can go metastable when a memory under test is given back by a
   controller reset. The two resets have no reset-domain crossing check.
 - Verilator 5.052 lets the earlier of two non-blocking assignments to one
-  signal in the same time step win. The analysis unit testbench lowered
-  `fail_valid` that way and lost every back-to-back fail until it was changed;
-  other testbenches may be exposed to the same fault.
+  signal in the same time step win, and the analysis unit testbench lost every
+  back-to-back fail that way until it was changed. A search of every testbench
+  for variables written by more than one process (always and initial blocks,
+  fork branches, and tasks and class methods through their callers) listed
+  403 names. After dropping constructors, blocking counters, start-up values
+  set before the first clock edge and writers in the forks of different tests,
+  106 were left, and their write sites were read. Eleven of them were names
+  that the search had merged (a generate-local variable of `dv/cut`, and a task
+  name that the pattern log and the scoreboard of `dv/tb` share). None of the
+  other 95 can take two writes in one time step with an order-dependent
+  result, but each still has more than one writer: 22 in `dv/tb`, 10 in
+  `dv/mfg`, 3 in `dv/gls`, 13 in the memory BIST testbenches and 47 in
+  `dv/unit` (21 of them the reference model state of the `lb_pwr` testbench,
+  which its reset block and its clock block both clear). Most are scoreboard
+  and model state that the test thread and a monitor write at different
+  phases of the cycle, or start-up values written just after time zero.
 - `.ci/run` was last measured on two cores at 3,656 s before the memory BIST joined it, against the aim of half an hour. With the memory BIST it took 2,892 s on eight shared cores, and its two-core time was not measured. The memory BIST adds two testbench builds, five proofs of about 20 s each and 19 mutants, three of them eqy proofs (m63 took 504 s).
