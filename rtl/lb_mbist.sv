@@ -6,17 +6,16 @@ module lb_mbist
     parameter type apb_req_t = lb_mbist_pkg::lb_mbist_apb_req_t,
     parameter type apb_rsp_t = lb_mbist_pkg::lb_mbist_apb_rsp_t,
     parameter type bus_req_t = struct packed {
-      logic [MEM_W-1:0]      mem;
-      logic                  own;
-      logic                  hold;
-      logic                  op_valid;
-      logic                  op_write;
-      logic                  op_spare;
-      logic                  op_apply;
-      logic [ADDR_W-1:0]     op_addr;
-      logic [width(CFG)-1:0] op_wdata;
-      logic                  rec_write;
-      lb_mbist_rec_t         rec;
+      logic [int'(CFG.num_mems)-1:0] own;
+      logic                          hold;
+      logic [int'(CFG.num_mems)-1:0] op_valid;
+      logic                          op_write;
+      logic                          op_spare;
+      logic                          op_apply;
+      logic [ADDR_W-1:0]             op_addr;
+      logic [width(CFG)-1:0]         op_wdata;
+      logic [int'(CFG.num_mems)-1:0] rec_write;
+      lb_mbist_rec_t                 rec;
     },
     parameter type bus_rsp_t = struct packed {
       logic [width(CFG)-1:0] rdata;

@@ -4,7 +4,9 @@
 // acceptance. A test operation from the collar's own copy of the test bus takes
 // the same access stage, bare or with the repair record applied. The record's
 // row entries and per-column shift selects are registered one cycle behind the
-// record itself, so the remap is one small mux per bit.
+// record itself, so the remap is one small mux per bit. The collar reads only
+// its own bits of the test bus, and ready rises only through a synchronizer,
+// because a controller reset can lower those bits at any time.
 module lb_mbist_collar
   import lb_mbist_pkg::*;
 #(
@@ -13,17 +15,16 @@ module lb_mbist_collar
     parameter type fn_req_t = lb_mbist_pkg::lb_mbist_fn_req_t,
     parameter type fn_rsp_t = lb_mbist_pkg::lb_mbist_fn_rsp_t,
     parameter type bus_req_t = struct packed {
-      logic [MEM_W-1:0]      mem;
-      logic                  own;
-      logic                  hold;
-      logic                  op_valid;
-      logic                  op_write;
-      logic                  op_spare;
-      logic                  op_apply;
-      logic [ADDR_W-1:0]     op_addr;
-      logic [width(CFG)-1:0] op_wdata;
-      logic                  rec_write;
-      lb_mbist_rec_t         rec;
+      logic [int'(CFG.num_mems)-1:0] own;
+      logic                          hold;
+      logic [int'(CFG.num_mems)-1:0] op_valid;
+      logic                          op_write;
+      logic                          op_spare;
+      logic                          op_apply;
+      logic [ADDR_W-1:0]             op_addr;
+      logic [width(CFG)-1:0]         op_wdata;
+      logic [int'(CFG.num_mems)-1:0] rec_write;
+      lb_mbist_rec_t                 rec;
     },
     parameter type bus_rsp_t = struct packed {
       logic [width(CFG)-1:0] rdata;
@@ -73,7 +74,8 @@ module lb_mbist_collar
   logic                            test_apply;
   logic          [ACCESS_BITS-1:0] test_addr;
   logic          [    COLUMNS-1:0] test_data;
-  logic                            selected;
+  logic                            free;
+  logic                            released;
 
   // Functional request register
   logic                            accept;
@@ -133,10 +135,25 @@ module lb_mbist_collar
     return kept;
   endfunction
 
-  // Test bus copy
-  assign selected = bus_req.mem == MEM_W'(INDEX);
+  // Release synchronizer
+  // Own and hold fall asynchronously at a controller reset, so ready rises only
+  // from the synchronized copy. It falls from the bus bits directly, which only
+  // rise on a clock edge. The synchronizer resets to free, so the first cycle
+  // after a collar reset is still the only one that the reset adds.
+  assign free = !(bus_req.hold || bus_req.own[INDEX]);
 
-  // The reset value of ready also covers the first cycle after the release.
+  lb_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_release (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .data_in (free),
+      .data_out(released)
+  );
+
+  // Test bus copy
+  // The fields beside op_valid are loaded only for this memory's own
+  // operations, so a reset that changes them elsewhere is never sampled.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready      <= 1'b0;
@@ -147,9 +164,9 @@ module lb_mbist_collar
       test_addr  <= '0;
       test_data  <= '0;
     end else begin
-      ready      <= !(bus_req.hold || (bus_req.own && selected));
-      test_valid <= bus_req.op_valid && selected;
-      if (bus_req.op_valid && selected) begin
+      ready      <= free && released;
+      test_valid <= bus_req.op_valid[INDEX];
+      if (bus_req.op_valid[INDEX]) begin
         test_write <= bus_req.op_write;
         test_spare <= bus_req.op_spare;
         test_apply <= bus_req.op_apply;
@@ -163,7 +180,7 @@ module lb_mbist_collar
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record <= '0;
-    end else if (bus_req.rec_write && selected) begin
+    end else if (bus_req.rec_write[INDEX]) begin
       record <= trim(bus_req.rec);
     end
   end
@@ -346,7 +363,7 @@ module lb_mbist_collar
       read_apply      <= 1'b0;
     end else begin
       read_valid      <= access_valid && !access_write;
-      read_functional <= !access_test;
+      read_functional <= fn_valid && !access_test;
       read_spare      <= spare_ce;
       read_apply      <= access_apply && !access_spare_op;
     end
@@ -423,6 +440,24 @@ module lb_mbist_collar
   a_answer_requested :
   assert property (p_answer_requested);
 
+  // Ready rises only from the synchronizer, after the memory has been given
+  // back, and falls in the cycle after a take or a hold reaches the collar.
+  property p_ready_released;
+    @(posedge clk) disable iff (!rst_n) $rose(
+        ready
+    ) |-> $past(
+        released && free
+    );
+  endproperty
+  a_ready_released :
+  assert property (p_ready_released);
+
+  property p_ready_taken;
+    @(posedge clk) disable iff (!rst_n) !free |=> !ready;
+  endproperty
+  a_ready_taken :
+  assert property (p_ready_taken);
+
   property p_released_held;
     @(posedge clk) disable iff (!rst_n) !$past(
         rst_n
@@ -457,7 +492,7 @@ module lb_mbist_collar
 
   property p_known;
     @(posedge clk) disable iff (!rst_n) !$isunknown(
-        {ready, rvalid, test_valid, fn_valid, macro_ce, spare_ce}
+        {ready, released, rvalid, test_valid, fn_valid, macro_ce, spare_ce}
     );
   endproperty
   a_known :

@@ -9,18 +9,18 @@ module lb_mbist_seq
 #(
     parameter lb_mbist_cfg_t CFG = LB_MBIST_CFG_DEFAULT,
     parameter type bus_req_t = struct packed {
-      logic [MEM_W-1:0]      mem;
-      logic                  own;
-      logic                  hold;
-      logic                  op_valid;
-      logic                  op_write;
-      logic                  op_spare;
-      logic                  op_apply;
-      logic [ADDR_W-1:0]     op_addr;
-      logic [width(CFG)-1:0] op_wdata;
-      logic                  rec_write;
-      lb_mbist_rec_t         rec;
+      logic [int'(CFG.num_mems)-1:0] own;
+      logic                          hold;
+      logic [int'(CFG.num_mems)-1:0] op_valid;
+      logic                          op_write;
+      logic                          op_spare;
+      logic                          op_apply;
+      logic [ADDR_W-1:0]             op_addr;
+      logic [width(CFG)-1:0]         op_wdata;
+      logic [int'(CFG.num_mems)-1:0] rec_write;
+      lb_mbist_rec_t                 rec;
     },
+    localparam int unsigned NUM_MEMS = int'(CFG.num_mems),
     localparam int unsigned WIDTH = width(CFG)
 ) (
     input logic clk,
@@ -580,31 +580,38 @@ module lb_mbist_seq
   assign status.fail_verify = fail_verify_q;
 
   // Test bus register
-  bus_req_t bus_d;
-  bus_req_t bus_q;
+  bus_req_t             bus_d;
+  bus_req_t             bus_q;
+  logic                 rec_write;
+  logic     [MEM_W-1:0] rec_mem;
 
-  // The analysis record is empty when the raw pass was clean or unrepairable
+  assign rec_write = rec_slot || (rec_commit && !busy);
+  assign rec_mem   = busy ? mem_q : rec_sel;
+
+  // Every collar has its own own, op_valid and rec_write bit, so a controller
+  // reset only ever lowers the bits of one memory and no collar decodes a
+  // memory number that the reset can change under it. Hold is set by POST
+  // after the release, not by the reset, for the same reason. The analysis
+  // record is empty when the raw pass was clean or unrepairable.
   always_comb begin
-    bus_d           = '0;
-    bus_d.mem       = busy ? mem_q : rec_sel;
-    bus_d.own       = owning;
-    bus_d.hold      = bus_q.hold && !run_last && !check_fail;
-    bus_d.op_valid  = op_valid;
-    bus_d.op_write  = op_write;
-    bus_d.op_spare  = op_spare;
-    bus_d.op_apply  = op_apply;
-    bus_d.op_addr   = op_addr;
-    bus_d.op_wdata  = op_data;
-    bus_d.rec_write = rec_slot || (rec_commit && !busy);
-    bus_d.rec       = rec_slot ? (repair ? bira_rec : lb_mbist_rec_t'('0)) : rec_staged;
+    bus_d      = '0;
+    bus_d.hold = (post_q || (bus_q.hold && !run_last)) && !check_fail;
+    for (int m = 0; m < int'(NUM_MEMS); m++) begin
+      bus_d.own[m]       = owning && (mem_q == MEM_W'(m));
+      bus_d.op_valid[m]  = op_valid && (mem_q == MEM_W'(m));
+      bus_d.rec_write[m] = rec_write && (rec_mem == MEM_W'(m));
+    end
+    bus_d.op_write = op_write;
+    bus_d.op_spare = op_spare;
+    bus_d.op_apply = op_apply;
+    bus_d.op_addr  = op_addr;
+    bus_d.op_wdata = op_data;
+    bus_d.rec      = rec_slot ? (repair ? bira_rec : lb_mbist_rec_t'('0)) : rec_staged;
   end
 
-  // Hold comes out of reset high with POST, so no user reaches an unrepaired
-  // memory before the POST has finished.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bus_q      <= '0;
-      bus_q.hold <= CFG.post_enable;
+      bus_q <= '0;
     end else begin
       bus_q <= bus_d;
     end
@@ -673,7 +680,7 @@ module lb_mbist_seq
 
   property p_abort_quiet;
     @(posedge clk) disable iff (!rst_n)
-        abort_take |=> (!op_valid && !bus_d.rec_write && !result_write) [* T_ABORT];
+        abort_take |=> (!op_valid && !rec_write && !result_write) [* T_ABORT];
   endproperty
   a_abort_quiet :
   assert property (p_abort_quiet);
@@ -703,6 +710,26 @@ module lb_mbist_seq
   endproperty
   a_hold_falls_at_end :
   assert property (p_hold_falls_at_end);
+
+  property p_hold_rises_at_post;
+    @(posedge clk) disable iff (!rst_n) $rose(
+        bus_q.hold
+    ) |-> $past(
+        post_q
+    );
+  endproperty
+  a_hold_rises_at_post :
+  assert property (p_hold_rises_at_post);
+
+  // At most one memory's bits are high, so a reset lowers one collar's bits alone
+  logic one_memory;
+  assign one_memory = $onehot0(bus_q.own) && $onehot0(bus_q.op_valid) && $onehot0(bus_q.rec_write);
+
+  property p_one_memory;
+    @(posedge clk) disable iff (!rst_n) one_memory;
+  endproperty
+  a_one_memory :
+  assert property (p_one_memory);
 `endif
 
 endmodule

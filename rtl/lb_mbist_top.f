@@ -1,5 +1,6 @@
 // Memory BIST reference integration, paths from the repository root
 rtl/lb_mbist_pkg.sv
+rtl/lb_sync.sv
 rtl/lb_mbist_ram.sv
 rtl/lb_mbist_collar.sv
 rtl/lb_mbist_regs.sv

@@ -7,11 +7,11 @@
 # partitions few.
 
 [gold]
-read_slang -D SYNTHESIS -D FORMAL --blackboxed-module lb_mbist_ram ../base/rtl/lb_mbist_pkg.sv ../base/rtl/lb_mbist_ram.sv ../base/rtl/lb_mbist_collar.sv --top lb_mbist_collar
+read_slang -D SYNTHESIS -D FORMAL --blackboxed-module lb_mbist_ram ../base/rtl/lb_mbist_pkg.sv ../base/rtl/lb_sync.sv ../base/rtl/lb_mbist_ram.sv ../base/rtl/lb_mbist_collar.sv --top lb_mbist_collar
 prep -top lb_mbist_collar
 
 [gate]
-read_slang -D SYNTHESIS -D FORMAL --blackboxed-module lb_mbist_ram rtl/lb_mbist_pkg.sv rtl/lb_mbist_ram.sv rtl/lb_mbist_collar.sv --top lb_mbist_collar
+read_slang -D SYNTHESIS -D FORMAL --blackboxed-module lb_mbist_ram rtl/lb_mbist_pkg.sv rtl/lb_sync.sv rtl/lb_mbist_ram.sv rtl/lb_mbist_collar.sv --top lb_mbist_collar
 prep -top lb_mbist_collar
 
 [match lb_mbist_collar]

@@ -32,20 +32,23 @@ module lb_fv_mbist_collar
     input logic [ MAX_SPARE_IOS-1:0][2:0]  rec_io_col
 );
 
-  // One memory of 4 rows of 2 words, 3 data bits, 2 spare rows and 2 spare IOs
+  // Memory 0 of 4 rows of 2 words, 3 data bits, 2 spare rows and 2 spare IOs,
+  // and a second memory of the same shape whose bits the collar must ignore
   function automatic lb_mbist_cfg_t fv_cfg();
     lb_mbist_cfg_t cfg;
     cfg                   = '0;
-    cfg.num_mems          = 4'd1;
+    cfg.num_mems          = 4'd2;
     cfg.mem[0].addr_bits  = 5'd3;
     cfg.mem[0].col_bits   = 3'd1;
     cfg.mem[0].data_bits  = 7'd3;
     cfg.mem[0].spare_rows = SPARE_W'(2);
     cfg.mem[0].spare_ios  = SPARE_W'(2);
+    cfg.mem[1]            = cfg.mem[0];
     return cfg;
   endfunction
 
   localparam lb_mbist_cfg_t CFG = fv_cfg();
+  localparam int unsigned NUM_MEMS = 2;
   localparam int unsigned WIDTH = width(CFG);
   localparam int unsigned ADDR_BITS = 3;
   localparam int unsigned COL_BITS = 1;
@@ -65,17 +68,16 @@ module lb_fv_mbist_collar
   localparam int unsigned OWN_LEAD = T_TAKE - 1;
 
   typedef struct packed {
-    logic [MEM_W-1:0]  mem;
-    logic              own;
-    logic              hold;
-    logic              op_valid;
-    logic              op_write;
-    logic              op_spare;
-    logic              op_apply;
-    logic [ADDR_W-1:0] op_addr;
-    logic [WIDTH-1:0]  op_wdata;
-    logic              rec_write;
-    lb_mbist_rec_t     rec;
+    logic [NUM_MEMS-1:0] own;
+    logic                hold;
+    logic [NUM_MEMS-1:0] op_valid;
+    logic                op_write;
+    logic                op_spare;
+    logic                op_apply;
+    logic [ADDR_W-1:0]   op_addr;
+    logic [WIDTH-1:0]    op_wdata;
+    logic [NUM_MEMS-1:0] rec_write;
+    lb_mbist_rec_t       rec;
   } bus_req_t;
 
   typedef struct packed {
@@ -137,17 +139,16 @@ module lb_fv_mbist_collar
 
   always_comb begin
     bus_req           = '0;
-    bus_req.mem       = MEM_W'(own ? 1'b0 : bus_other);
-    bus_req.own       = own || bus_other;
+    bus_req.own       = {bus_other && !own, own};
     bus_req.hold      = bus_hold;
-    bus_req.op_valid  = op_valid;
+    bus_req.op_valid  = {1'b0, op_valid};
     bus_req.op_write  = bus_write;
     bus_req.op_spare  = op_valid && (bus_kind == 2'd1);
     bus_req.op_apply  = op_valid && (bus_kind >= 2'd2);
     bus_req.op_addr   = bus_req.op_spare ? ADDR_W'(bus_addr[SPARE_ADDR_BITS-1:0])
         : ADDR_W'(bus_addr);
     bus_req.op_wdata  = bus_req.op_apply ? WIDTH'(bus_wdata[DATA_BITS-1:0]) : bus_wdata;
-    bus_req.rec_write = rec_write;
+    bus_req.rec_write = {1'b0, rec_write};
     bus_req.rec       = chosen;
   end
 
@@ -223,7 +224,7 @@ module lb_fv_mbist_collar
     end
   end
 
-  assign rec_ours       = bus_req.rec_write && (bus_req.mem == MEM_W'(0));
+  assign rec_ours       = bus_req.rec_write[0];
   assign rec_now        = has_rec ? chosen : '0;
   assign rec_test_known = !rec_ours && (!has_rec || (since_rec >= 4'(TEST_SETTLE)));
   assign rec_fn_known   = !rec_ours && (!has_rec || (since_rec >= 4'(FN_SETTLE)));
@@ -387,18 +388,25 @@ module lb_fv_mbist_collar
   assign test_answer_due = answer_ready && rst_n && answer_test;
 
   // Functional port rules
-  logic own_seen;
-  logic hold_seen;
+  // Ready is high in a cycle when hold and own were both low one and three
+  // cycles before, and a collar reset counts as both low.
+  logic       free;
+  logic [2:0] free_seen;
+
+  assign free = !(bus_req.hold || bus_req.own[0]);
 
   always_ff @(posedge clk) begin
-    own_seen  <= bus_req.own && (bus_req.mem == MEM_W'(0));
-    hold_seen <= bus_req.hold;
+    if (!rst_n) begin
+      free_seen <= '1;
+    end else begin
+      free_seen <= {free_seen[1:0], free};
+    end
   end
 
   logic ready_expected;
   logic fn_rdata_expected;
 
-  assign ready_expected = started && rst_n && !reset_last && !own_seen && !hold_seen;
+  assign ready_expected = started && rst_n && !reset_last && free_seen[0] && free_seen[2];
 
   // Checks, each one expression
   logic checking;

@@ -195,17 +195,16 @@ module lb_fv_mbist_run
   logic             fail_seen;
 
   typedef struct packed {
-    logic [MEM_W-1:0]      mem;
-    logic                  own;
-    logic                  hold;
-    logic                  op_valid;
-    logic                  op_write;
-    logic                  op_spare;
-    logic                  op_apply;
-    logic [ADDR_W-1:0]     op_addr;
-    logic [WIDTH-1:0]      op_wdata;
-    logic                  rec_write;
-    lb_mbist_rec_t         rec;
+    logic [NUM_MEMS-1:0] own;
+    logic                hold;
+    logic [NUM_MEMS-1:0] op_valid;
+    logic                op_write;
+    logic                op_spare;
+    logic                op_apply;
+    logic [ADDR_W-1:0]   op_addr;
+    logic [WIDTH-1:0]    op_wdata;
+    logic [NUM_MEMS-1:0] rec_write;
+    lb_mbist_rec_t       rec;
   } bus_req_t;
 
   bus_req_t bus_req;

@@ -4,6 +4,7 @@
 -Wno-fatal
 +incdir+dv/mbist/tests
 rtl/lb_mbist_pkg.sv
+rtl/lb_sync.sv
 rtl/lb_mbist_collar.sv
 rtl/lb_mbist_regs.sv
 rtl/lb_mbist_agen.sv

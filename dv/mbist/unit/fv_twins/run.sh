@@ -17,6 +17,7 @@ if ! verilator --binary --timing --assert -Wall -Wno-fatal -O2 -j 2 \
   --top-module lb_tb_fv_twins --Mdir "${build}/obj" -o lb_tb_fv_twins \
   --coverage-line --coverage-expr --coverage-user "${root}/dv/coverage.vlt" \
   "${root}/rtl/lb_mbist_pkg.sv" \
+  "${root}/rtl/lb_sync.sv" \
   "${root}/rtl/lb_mbist_bira_sub.sv" \
   "${root}/rtl/lb_mbist_bira.sv" \
   "${root}/rtl/lb_mbist_collar.sv" \
