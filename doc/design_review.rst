@@ -313,7 +313,7 @@ through ordinary operation, limits, errors, resets and budgets. The budgets
 (March C- at 10 and March SS at 22 operations a word, 896 spare-row flops in
 the default set, 6 sub-analyzers at 2 and 2 spares and 70 at 4 and 4, the
 one-word-a-cycle analysis loop at 600 MHz) came out without a fault. The rows
-marked MB are its findings.
+marked MB are its findings, except MB6, which a review of the RTL found.
 
 .. list-table::
    :header-rows: 1
@@ -382,3 +382,29 @@ marked MB are its findings.
      - A record write while a run is busy is refused with PSLVERR.
      - ``mb_start_collisions`` (record writes at random points of a run, each
        refused with PSLVERR and the record unchanged)
+   * - MB6
+     - Memory 2 is under test with an operation on the bus while memories 0
+       and 1 serve their users, and ``rst_n`` is asserted asynchronously. The
+       bus register's memory number falls from 2 to 0 and ``op_valid`` falls,
+       each with its own delay, so collar 0 can see ``mem == 0`` and
+       ``op_valid`` together for a few hundred picoseconds. Its
+       ``test_valid`` flop catches the glitch or goes metastable, memory 0
+       takes a test write over its user's data, and the user's access of that
+       cycle loses to it. Hold (which rose at a controller reset with POST)
+       and ``own`` change asynchronously into every collar's ``ready`` flop,
+       so the user and the collar can disagree on an acceptance. RTL
+       simulation cannot show it, because the reset changes every flop at
+       once.
+     - high
+     - The controller registers one ``own``, ``op_valid`` and ``rec_write`` bit
+       per memory, so a collar decodes no memory number and a bit that is low
+       never moves at a reset. Hold resets low and is set by POST in its start
+       cycle. ``ready`` falls one cycle after ``own`` or ``hold`` as before, and
+       rises only through an ``lb_sync`` synchronizer, two cycles later than
+       before. The operation fields and the record are loaded only under the
+       memory's own bits, and a reset that meets a record write leaves that
+       record undefined, as the specification states.
+     - ``mb_reset_cases`` (controller resets in mid-run, in POST and under
+       traffic, each with an access in the first cycle after it and the new
+       release latency), the collar assertions ``a_ready_released`` and
+       ``a_ready_taken``, the ``mbist_fn_port`` proof (the ``ready`` rule)

@@ -36,28 +36,31 @@ Test bus
 
    * - field
      - meaning
-   * - ``mem``
-     - memory that ``own``, the operation and a record write address
-   * - ``own``
-     - memory ``mem`` is taken by a test
+   * - ``own[m]``
+     - memory m is taken by a test
    * - ``hold``
      - every functional port is held off (POST)
-   * - ``op_valid``, ``op_write``
-     - a test operation and its kind
+   * - ``op_valid[m]``
+     - a test operation for memory m
+   * - ``op_write``
+     - the operation is a write
    * - ``op_spare``
      - the operation goes to the spare-row storage at spare word ``op_addr``
    * - ``op_apply``
      - the record is applied to the operation (verify pass)
    * - ``op_addr``, ``op_wdata``
      - word address and write data (``WIDTH`` bits)
-   * - ``rec_write``, ``rec``
-     - replace the record of memory ``mem``
+   * - ``rec_write[m]``, ``rec``
+     - replace the record of memory m
    * - ``rdata`` (response)
      - registered read data of the collar
    * - ``rec`` (response)
      - the collar's record, registered
 
-The controller registers the request once. Each collar registers it again, so
+The three per-memory fields are one bit per memory of ``CFG``, and at most one
+of each is high. A collar reads only its own bits, so it decodes no memory
+number (section Reset crossing). The controller registers the request once.
+Each collar registers it again, so
 an operation on the bus register input in cycle k drives the RAM wrapper's
 pins in cycle k + 2. The wrapper returns read data in cycle k + 3, the collar
 registers them into its response (k + 4), and ``lb_mbist_cmp`` registers the
@@ -333,23 +336,28 @@ The sequencer builds the bus register input field by field each cycle:
 
    * - field
      - source
-   * - ``mem``
-     - memory under test while busy, ``rec_sel`` while idle
-   * - ``own``
-     - TAKE through the verify drain, or through the abort drain
+   * - ``own[m]``
+     - TAKE through the verify drain, or through the abort drain, for the
+       memory under test
    * - ``hold``
-     - resets to ``post_enable`` and clears in the last busy slot of the run
-       (or at a start that fails the check)
-   * - ``op_*``
+     - resets low, is set by POST in its start cycle and clears in the last
+       busy slot of the run (or at a start that fails the check)
+   * - ``op_valid[m]``
+     - the agen's operation of this slot, for the memory under test
+   * - other ``op_*``
      - the agen's operation of this slot
-   * - ``rec_write``, ``rec``
-     - the analysis record in slot REC_SLOT, or a commit from the register
-       file while idle
+   * - ``rec_write[m]``, ``rec``
+     - the analysis record in slot REC_SLOT for the memory under test, or a
+       commit from the register file to memory ``rec_sel`` while idle
 
-The analysis record is ``bira_rec`` when the raw pass failed and the analysis
-found a repair, and the empty record otherwise. Because ``hold`` clears in the
-last busy slot s + T, the collars release ``ready`` in cycle s + T + 2, which is
-e + 1 for the first idle cycle e.
+The per-memory bits are decoded from ``mem_q`` (or ``rec_sel``) before the
+register, which adds one 3-bit compare and an AND ahead of flops that had
+their whole cycle, so the bus stays at one register stage at 600 MHz. The
+analysis record is ``bira_rec`` when the raw pass failed and the analysis
+found a repair, and the empty record otherwise. Because ``hold`` is set in the
+POST's start cycle s, the collars drop ``ready`` in cycle s + 2. It clears in
+the last busy slot s + T, and the collars release ``ready`` in cycle s + T + 4,
+which is e + 3 for the first idle cycle e.
 
 Start, abort and results
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -592,11 +600,16 @@ the collar undoes the column remap and loads the read register, and
 return nothing. The read register is shared with the test response because
 the access stage never carries two accesses at once.
 
-``ready`` is a flop of its own, loaded every cycle with the inverse of
-``hold``, or of ``own`` when ``mem`` names this collar. It resets low, so the
-port refuses requests while the collar is in reset and in the first cycle after
-the release. The user and the accept logic read the same flop, so they always
-agree on acceptance.
+``ready`` is a flop of its own. It is loaded every cycle with ``free``, which
+is high when neither ``hold`` nor the collar's own bit is set, ANDed with the
+output of an ``lb_sync`` synchronizer of ``free``. So ``ready`` falls in the
+cycle after a take or a hold reaches the collar, as quickly as before, but it
+rises only two cycles after ``free`` has risen, through the synchronizer
+(section Reset crossing). It resets low, so the port refuses requests while
+the collar is in reset and in the first cycle after the release, and the
+synchronizer resets high, so that a collar reset adds no more than that cycle.
+The user and the accept logic read the same flop, so they always agree on
+acceptance.
 
 Sharing the macro
 ~~~~~~~~~~~~~~~~~
@@ -614,8 +627,8 @@ meet in the access stage and that a test operation only arrives while
 Test path
 ~~~~~~~~~
 
-The collar registers the fields of the bus that concern it (``op_valid`` and
-``own`` gated by ``mem``) and drives the RAM wrappers from that copy, so an
+The collar registers its own ``op_valid`` bit and, when that bit is set, the
+operation's fields, and drives the RAM wrappers from that copy, so an
 operation on the controller's bus register input in slot k reaches the
 wrapper pins in cycle k + 2 and its word is in ``bus_rsp.rdata`` in cycle
 k + 4. The operation goes to one of three places:
@@ -636,7 +649,7 @@ k + 4. The operation goes to one of three places:
 Repair record
 ~~~~~~~~~~~~~
 
-A ``rec_write`` for this memory loads the record register in the next cycle,
+The collar's own ``rec_write`` bit loads the record register in the next cycle,
 with the entries above the memory's spare counts cleared. In the cycle after
 that, the applied copy of the record and the per-column selects are loaded
 from it. The applied copy is also ``bus_rsp.rec``, so the readback and the
@@ -667,6 +680,91 @@ column bits, and the macro's ``ce`` stays low. The column remap applies to a
 spare row as it does to the macro, so a spare row holds the same column layout
 as the row it replaces. Row entries are compared over all 16 bits, so an entry
 with bits set above the memory's row field matches no row.
+
+Reset crossing
+~~~~~~~~~~~~~~
+
+The controller and the collars share ``clk`` but not their resets. A
+controller reset is asserted asynchronously and clears the bus register at
+once, so every bus field that it changes can change at any point of a cycle,
+while the collar's flops go on sampling it. We arrange the bus so that a
+controller reset only ever lowers bits, and then go through every collar flop
+that samples the bus. Take the case that the review found: memory 2 is under
+test with an operation on the bus, while memories 0 and 1 serve their users.
+With a shared memory number, collar 0 decoded ``mem == 0`` while ``mem`` fell
+from 2 to 0 and ``op_valid`` fell beside it, and could catch a test write. With
+one bit per memory, memory 0's ``op_valid``, ``own`` and ``rec_write`` bits
+are low before the reset and stay low, so collar 0 sees no change at all.
+Hold no longer comes out of reset high, for the same reason, and POST sets it
+in its start cycle instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - collar flop
+     - samples
+     - why a controller reset is safe
+   * - ``ready``
+     - ``own[m]``, ``hold``, the synchronizer output
+     - ``ready`` loads ``free`` AND the synchronizer output. A reset can only
+       raise ``free``. Once ``free`` has been low for two edges the
+       synchronizer output is low, so the flop's input stays low while
+       ``free`` rises, and ``ready`` then rises from the synchronizer alone.
+   * - ``u_release`` first flop
+     - ``free``
+     - the first flop of the synchronizer, which may go metastable and has a
+       whole cycle to settle before its second flop samples it
+   * - ``test_valid``
+     - ``op_valid[m]``
+     - stays low for every memory but the one under test. For that memory the
+       reset can meet a falling bit, and the access can happen or not.
+   * - ``test_write``, ``test_spare``, ``test_apply``, ``test_addr``,
+       ``test_data``
+     - the operation fields
+     - loaded only while ``op_valid[m]`` is set, so only for the memory under
+       test, where a torn operation writes an undefined word
+   * - ``record``
+     - ``rec_write[m]``, ``rec``
+     - loaded only while ``rec_write[m]`` is set, so a reset changes no other
+       record. A reset that meets the write leaves an undefined record, which
+       the specification states.
+   * - ``applied``, selects, access and read stages
+     - collar flops only
+     - not on the bus, but they follow ``record`` and ``test_valid``
+
+The memory under test is the one place where a reset can tear an operation.
+Its contents and spare rows are undefined after a controller reset anyway, so
+a torn write is harmless, and the specification says so. A half-settled
+``test_valid`` cannot reach its user either. Its ``ready`` is low from the take
+until cycle c + 3, so ``fn_valid`` is low, and ``read_functional`` is taken from
+``fn_valid``, so a test read can never raise ``rvalid``. A torn record write is
+harmless in the same way for the analysis write of the memory under test.
+``applied`` and the selects are loaded from ``record`` every cycle, so they
+agree again two cycles after the reset, before the memory's ``ready`` rises in
+cycle c + 3. A commit is different, because its memory may be in use. The
+specification makes the record and the two functional accesses that meet
+such a reset undefined, since a commit under traffic already moves the
+columns under the user.
+
+In the other direction the controller samples the collars' responses, which
+a collar reset clears asynchronously. ``lb_mbist_cmp`` registers
+``bus_rsp[m].rdata`` only when a read of memory m is at its return stage, and
+the mux in front of it is steered by a flop, so a reset of another collar
+never reaches it. A reset of the collar under test can tear the word of that
+read, whose compare the specification leaves undefined. The record readback
+``bus_rsp[m].rec`` reaches ``prdata`` through gates only, so the APB master is
+the one that samples it, and the specification makes that read undefined.
+
+The crossing leaves two narrow windows, which no design can close while
+``ready`` must fall one cycle after a take. A bit that has just risen can be
+cleared by a reset before the collar samples it: own in the cycle after the
+TAKE slot, hold in the cycle after the POST's start. The synchronizer output
+is still high in that cycle, so ``ready`` can go metastable when the reset
+lands close to the edge. The second window is the two cycles after a collar
+reset, while its synchronizer still shows its reset value. Both windows are a
+single cycle or two per take, POST or collar reset, and an integrator who
+asserts ``rst_n`` synchronously to ``clk`` closes both.
 
 RAM wrapper
 ~~~~~~~~~~~

@@ -147,12 +147,45 @@ record is applied to every functional access (section Repair).
 
 * while ``fn_rst_n[m]`` is asserted and in the first cycle after its release,
 * while the memory is taken by a test (section Run),
-* with POST enabled, from the first clock edge after the assertion of
-  ``rst_n`` until one cycle after the POST ends, for every memory (section
-  Start).
+* with POST enabled, while the POST runs, for every memory (section Start).
 
-A request accepted before ``ready`` falls is completed normally, before any
-test operation reaches the memory. A March test destroys the contents of every
+The controller takes a memory with its own bit on the test bus and holds every
+memory with the hold bit. ``ready`` falls in the cycle after either bit reaches
+the collar, and it rises only through a two-flop synchronizer in the collar,
+because a controller reset can clear both bits at any time. Exactly, ``ready``
+is high in cycle n when the collar is out of reset in cycles n − 1 and n and the
+collar saw own and hold both low in cycles n − 1 and n − 3. A cycle in which
+the collar is in reset counts as low for both bits. The table gives the
+resulting cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - event
+     - ``ready`` of the memory
+   * - taken in TAKE slot t
+     - low from cycle t + 2
+   * - given back in GIVE slot g
+     - high again from cycle g + 4
+   * - given back after an abort in cycle a
+     - high again from cycle a + T_PASS + 5
+   * - POST starts in cycle s
+     - low from cycle s + 2, every memory
+   * - POST ends, first idle cycle e
+     - high again from cycle e + 3, every memory
+   * - ``rst_n`` asserted in cycle c
+     - high again from cycle c + 3 (memory under test, or every memory
+       held by POST), no change for the others
+   * - ``fn_rst_n[m]`` released, first cycle r
+     - high again from cycle r + 1
+
+Each "high again" holds unless another rule keeps ``ready`` low. The
+synchronizer of a silicon collar can take one more cycle after a controller
+reset, because the reset is asserted asynchronously, so on silicon
+``ready`` after a controller reset rises in cycle c + 3 or c + 4. A request
+accepted before ``ready`` falls is completed normally, before any test
+operation reaches the memory. A March test destroys the contents of every
 memory that it tests. The contents of the memory and of the spare rows after a
 run, an abort or a reset in mid-run are undefined.
 
@@ -337,7 +370,7 @@ fail) takes 2 + (4 + 160 + 8 + 20,480 + 12 + 2) + (4 + 80 + 8 + 2,560 + 12 + 2)
 
 A memory is taken in the first TAKE slot t: its ``ready`` is low from cycle
 t + 2. It is given back in the first GIVE slot g: its ``ready`` is high again
-from cycle g + 2, unless another rule holds it low.
+from cycle g + 4, unless another rule holds it low (section Functional port).
 
 Analysis and repair
 ~~~~~~~~~~~~~~~~~~~
@@ -466,10 +499,15 @@ values from cycle s + 1.
 Only the first ELEMENTS elements are checked. When a program has several
 errors the lowest code is shown.
 
-With POST enabled the test bus holds every functional port off from the
-assertion of ``rst_n`` until the POST ends, so no user reads an unrepaired
-memory. ``ready`` rises again in cycle e + 1, where e is the first cycle with
-``busy`` low after the POST. The reset program always passes the check.
+With POST enabled the test bus holds every functional port off while the POST
+runs, so no user reads an unrepaired memory. The hold is set by the POST's
+start in cycle s, so ``ready`` of every memory is low from cycle s + 2, and it
+rises again in cycle e + 3, where e is the first cycle with ``busy`` low after
+the POST. The controller's reset itself holds no port. A collar whose
+``fn_rst_n`` is released together with ``rst_n`` therefore has ``ready`` high
+in cycle s + 1, and one released at least one cycle after ``rst_n`` never
+serves a request before the POST has tested it. The reset program always
+passes the check.
 
 End
 ---
@@ -490,7 +528,7 @@ issued up to slot a. No record or result is written in slot a + 1 or
 later. ``busy`` stays high through cycle a + T_ABORT and falls in cycle a +
 T_ABORT + 1, with DONE and ABORTED set and PASS and FAIL clear. A memory taken
 at the abort is given back in slot a + T_PASS + 1, so its ``ready`` is high
-again from cycle a + T_PASS + 3, and its contents are undefined. Every record is left as it
+again from cycle a + T_PASS + 5, and its contents are undefined. Every record is left as it
 was or as the run wrote it. An abort while idle, in a start cycle
 or while a run is already aborting does nothing.
 
@@ -646,24 +684,43 @@ Resets
 ------
 
 A reset of the controller alone (``rst_n``) clears every controller register to
-its reset value, ends any run at once and gives every memory back: ``ready``
-of a memory under test is high again from the cycle after the one in which
-``rst_n`` is asserted, unless POST holds it (section Start). The memory under test is left
-with undefined contents. Every record and all functional traffic of the other
-memories are untouched. After the release, POST runs when enabled. An APB
-access in the first cycle after the release is served from the reset values,
-and with POST enabled that cycle is POST's start cycle.
+its reset value, ends any run at once and gives every memory back. Every test
+bus bit that it changes falls, so each collar sees it as a give-back. With
+``rst_n`` asserted in cycle c, ``ready`` of the memory under test (and of every
+memory while a POST holds them) is high again from cycle c + 3, and the
+``ready`` of every other memory does not change. The memory under test is
+left with undefined contents, and so are its spare rows. Every record and all
+functional traffic of the other memories are untouched. After the release,
+POST runs when enabled and holds every port from cycle s + 2 (section Start).
+An APB access in the first cycle after the release is served from the reset
+values, and with POST enabled that cycle is POST's start cycle.
+
+A record write is on the test bus in the cycle after the slot REC_SLOT of an
+analysis, and in the cycle after the access phase of a REC_COMMIT. A
+controller reset asserted in that cycle meets the collar's record register as
+it loads, and leaves that memory's record undefined: each bit holds its old
+value, its written value or zero. For a commit, the functional accesses of that
+memory accepted in that cycle and the next one are undefined as well (a write
+can land in other columns or rows, and a read returns an undefined word).
+After such a reset the record must be written again, by a new run of that
+memory (POST does this when enabled) or by repeating the commit. A controller
+reset asserted in any other cycle leaves every record as it was.
 
 A reset of collar m alone (``fn_rst_n[m]``) clears its record and its
 functional pipeline, so reads accepted and not yet answered are never answered,
 and holds its ``ready`` low while it lasts and in the first cycle after its
 release. A test operation that reaches the collar while it is in reset is
 dropped. The controller does not see a collar reset: a run goes on, and its
-result for that memory is what its reads return. A record written by the
+result for that memory is what its reads return. A read whose answer is
+registered while the collar's reset is asserted compares an undefined word,
+and an APB read of the record of memory m completes with undefined data when
+``fn_rst_n[m]`` is asserted during its access phase. A record written by the
 analysis after the release is taken as usual.
 
 Neither reset affects the other side. A request on a functional port in the
-first cycle after a controller reset is accepted as usual when ``ready`` is high.
+first cycle after a controller reset is accepted as usual when ``ready`` is
+high, which it is for every memory that was neither under test nor held by
+POST.
 
 Requests that meet
 ------------------
@@ -687,6 +744,11 @@ Requests that meet
    * - functional request in the cycle a memory is taken
      - accepted while ``ready`` is high, completed before the first test
        operation
+   * - controller reset while a memory is taken or POST holds the ports
+     - every memory is given back, ``ready`` high again from cycle c + 3
+   * - controller reset in the cycle a record write is on the test bus
+     - that memory's record is undefined (each bit old, written or zero), every
+       other record is kept
    * - abort in the last busy cycle of a run, or in a start cycle
      - ignored, the run goes on
    * - write 1 to DONE or PIN_REFUSED in the cycle the bit is set

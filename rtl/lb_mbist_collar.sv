@@ -138,12 +138,12 @@ module lb_mbist_collar
   // Release synchronizer
   // Own and hold fall asynchronously at a controller reset, so ready rises only
   // from the synchronized copy. It falls from the bus bits directly, which only
-  // rise on a clock edge. The synchronizer resets to free, so the first cycle
-  // after a collar reset is still the only one that the reset adds.
+  // rise on a clock edge. The synchronizer resets to held, so a collar released
+  // together with a POST's controller never opens before the hold arrives.
   assign free = !(bus_req.hold || bus_req.own[INDEX]);
 
   lb_sync #(
-      .RESET_VALUE(1'b1)
+      .RESET_VALUE(1'b0)
   ) u_release (
       .clk     (clk),
       .rst_n   (rst_n),

@@ -389,7 +389,7 @@ module lb_fv_mbist_collar
 
   // Functional port rules
   // Ready is high in a cycle when hold and own were both low one and three
-  // cycles before, and a collar reset counts as both low.
+  // cycles before, and a cycle in collar reset counts as held.
   logic       free;
   logic [2:0] free_seen;
 
@@ -397,7 +397,7 @@ module lb_fv_mbist_collar
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      free_seen <= '1;
+      free_seen <= '0;
     end else begin
       free_seen <= {free_seen[1:0], free};
     end
