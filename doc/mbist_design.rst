@@ -605,11 +605,14 @@ is high when neither ``hold`` nor the collar's own bit is set, ANDed with the
 output of an ``lb_sync`` synchronizer of ``free``. So ``ready`` falls in the
 cycle after a take or a hold reaches the collar, as quickly as before, but it
 rises only two cycles after ``free`` has risen, through the synchronizer
-(section Reset crossing). It resets low, so the port refuses requests while
-the collar is in reset and in the first cycle after the release, and the
-synchronizer resets high, so that a collar reset adds no more than that cycle.
-The user and the accept logic read the same flop, so they always agree on
-acceptance.
+(section Reset crossing). Both ``ready`` and the synchronizer reset low, so
+the port refuses requests while the collar is in reset and in the first three
+cycles after the release. A collar released together with a controller that
+starts a POST therefore sees the hold before it could open. The user and the
+accept logic read the same flop, so they always agree on acceptance. The
+assertion ``a_ready_released`` checks that ``ready`` rises only in a cycle
+after both ``free`` and the synchronizer output were high, and
+``a_ready_taken`` that it is low in the cycle after ``free`` was low.
 
 Sharing the macro
 ~~~~~~~~~~~~~~~~~
@@ -756,15 +759,13 @@ read, whose compare the specification leaves undefined. The record readback
 ``bus_rsp[m].rec`` reaches ``prdata`` through gates only, so the APB master is
 the one that samples it, and the specification makes that read undefined.
 
-The crossing leaves two narrow windows, which no design can close while
+The crossing leaves one narrow window, which no design can close while
 ``ready`` must fall one cycle after a take. A bit that has just risen can be
 cleared by a reset before the collar samples it: own in the cycle after the
 TAKE slot, hold in the cycle after the POST's start. The synchronizer output
 is still high in that cycle, so ``ready`` can go metastable when the reset
-lands close to the edge. The second window is the two cycles after a collar
-reset, while its synchronizer still shows its reset value. Both windows are a
-single cycle or two per take, POST or collar reset, and an integrator who
-asserts ``rst_n`` synchronously to ``clk`` closes both.
+lands close to the clock edge. The window is one cycle per take and per POST,
+and an integrator who asserts ``rst_n`` synchronously to ``clk`` closes it.
 
 RAM wrapper
 ~~~~~~~~~~~

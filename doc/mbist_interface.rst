@@ -145,7 +145,8 @@ record is applied to every functional access (section Repair).
 
 ``ready`` is low:
 
-* while ``fn_rst_n[m]`` is asserted and in the first cycle after its release,
+* while ``fn_rst_n[m]`` is asserted and in the first three cycles after its
+  release,
 * while the memory is taken by a test (section Run),
 * with POST enabled, while the POST runs, for every memory (section Start).
 
@@ -153,9 +154,8 @@ The controller takes a memory with its own bit on the test bus and holds every
 memory with the hold bit. ``ready`` falls in the cycle after either bit reaches
 the collar, and it rises only through a two-flop synchronizer in the collar,
 because a controller reset can clear both bits at any time. Exactly, ``ready``
-is high in cycle n when the collar is out of reset in cycles n − 1 and n and the
-collar saw own and hold both low in cycles n − 1 and n − 3. A cycle in which
-the collar is in reset counts as low for both bits. The table gives the
+is high in cycle n when the collar is out of reset in cycles n − 3 to n and
+saw own and hold both low in cycles n − 1 and n − 3. The table gives the
 resulting cycles.
 
 .. list-table::
@@ -178,12 +178,12 @@ resulting cycles.
      - high again from cycle c + 3 (memory under test, or every memory
        held by POST), no change for the others
    * - ``fn_rst_n[m]`` released, first cycle r
-     - high again from cycle r + 1
+     - high again from cycle r + 3
 
-Each "high again" holds unless another rule keeps ``ready`` low. The
-synchronizer of a silicon collar can take one more cycle after a controller
-reset, because the reset is asserted asynchronously, so on silicon
-``ready`` after a controller reset rises in cycle c + 3 or c + 4. A request
+Each "high again" holds unless another rule keeps ``ready`` low. After a
+controller reset the synchronizer can take one more cycle on silicon, because
+the reset is asserted asynchronously, so ``ready`` then rises in cycle c + 3 or
+c + 4. In simulation it rises in cycle c + 3. A request
 accepted before ``ready`` falls is completed normally, before any test
 operation reaches the memory. A March test destroys the contents of every
 memory that it tests. The contents of the memory and of the spare rows after a
@@ -503,11 +503,11 @@ With POST enabled the test bus holds every functional port off while the POST
 runs, so no user reads an unrepaired memory. The hold is set by the POST's
 start in cycle s, so ``ready`` of every memory is low from cycle s + 2, and it
 rises again in cycle e + 3, where e is the first cycle with ``busy`` low after
-the POST. The controller's reset itself holds no port. A collar whose
-``fn_rst_n`` is released together with ``rst_n`` therefore has ``ready`` high
-in cycle s + 1, and one released at least one cycle after ``rst_n`` never
-serves a request before the POST has tested it. The reset program always
-passes the check.
+the POST. The controller's reset itself holds no port, so a collar keeps
+serving its user through a controller reset until cycle s + 1. A collar whose
+``fn_rst_n`` is released together with ``rst_n`` or later, as at power-up,
+serves no request before the POST has tested its memory. The reset program
+always passes the check.
 
 End
 ---
@@ -708,8 +708,8 @@ reset asserted in any other cycle leaves every record as it was.
 
 A reset of collar m alone (``fn_rst_n[m]``) clears its record and its
 functional pipeline, so reads accepted and not yet answered are never answered,
-and holds its ``ready`` low while it lasts and in the first cycle after its
-release. A test operation that reaches the collar while it is in reset is
+and holds its ``ready`` low while it lasts and in the first three cycles after
+its release. A test operation that reaches the collar while it is in reset is
 dropped. The controller does not see a collar reset: a run goes on, and its
 result for that memory is what its reads return. A read whose answer is
 registered while the collar's reset is asserted compares an undefined word,
