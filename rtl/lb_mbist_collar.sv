@@ -136,10 +136,11 @@ module lb_mbist_collar
   endfunction
 
   // Release synchronizer
-  // Own and hold fall asynchronously at a controller reset, so ready rises only
-  // from the synchronized copy. It falls from the bus bits directly, which only
-  // rise on a clock edge. The synchronizer resets to held, so a collar released
-  // together with a POST's controller never opens before the hold arrives.
+  // A controller reset lowers own and raises hold asynchronously, so ready
+  // rises only from the synchronized copy and takes hold only from there. It
+  // falls from own directly, which only rises on a clock edge. The
+  // synchronizer resets to held, so a collar never opens before it has seen
+  // the hold of a controller that is still in reset.
   assign free = !(bus_req.hold || bus_req.own[INDEX]);
 
   lb_sync #(
@@ -164,7 +165,7 @@ module lb_mbist_collar
       test_addr  <= '0;
       test_data  <= '0;
     end else begin
-      ready      <= free && released;
+      ready      <= !bus_req.own[INDEX] && released;
       test_valid <= bus_req.op_valid[INDEX];
       if (bus_req.op_valid[INDEX]) begin
         test_write <= bus_req.op_write;
@@ -441,7 +442,7 @@ module lb_mbist_collar
   assert property (p_answer_requested);
 
   // Ready rises only from the synchronizer, after the memory has been given
-  // back, and falls in the cycle after a take or a hold reaches the collar.
+  // back, and falls in the cycle after a take reaches the collar.
   property p_ready_released;
     @(posedge clk) disable iff (!rst_n) $rose(
         ready
@@ -453,10 +454,16 @@ module lb_mbist_collar
   assert property (p_ready_released);
 
   property p_ready_taken;
-    @(posedge clk) disable iff (!rst_n) !free |=> !ready;
+    @(posedge clk) disable iff (!rst_n) bus_req.own[INDEX] |=> !ready;
   endproperty
   a_ready_taken :
   assert property (p_ready_taken);
+
+  property p_ready_held;
+    @(posedge clk) disable iff (!rst_n) !released |=> !ready;
+  endproperty
+  a_ready_held :
+  assert property (p_ready_held);
 
   property p_released_held;
     @(posedge clk) disable iff (!rst_n) !$past(

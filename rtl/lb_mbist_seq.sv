@@ -590,12 +590,11 @@ module lb_mbist_seq
 
   // Every collar has its own own, op_valid and rec_write bit, so a controller
   // reset only ever lowers the bits of one memory and no collar decodes a
-  // memory number that the reset can change under it. Hold is set by POST
-  // after the release, not by the reset, for the same reason. The analysis
-  // record is empty when the raw pass was clean or unrepairable.
+  // memory number that the reset can change under it. The analysis record is
+  // empty when the raw pass was clean or unrepairable.
   always_comb begin
     bus_d      = '0;
-    bus_d.hold = (post_q || (bus_q.hold && !run_last)) && !check_fail;
+    bus_d.hold = bus_q.hold && !run_last && !check_fail;
     for (int m = 0; m < int'(NUM_MEMS); m++) begin
       bus_d.own[m]       = owning && (mem_q == MEM_W'(m));
       bus_d.op_valid[m]  = op_valid && (mem_q == MEM_W'(m));
@@ -609,9 +608,13 @@ module lb_mbist_seq
     bus_d.rec      = rec_slot ? (repair ? bira_rec : lb_mbist_rec_t'('0)) : rec_staged;
   end
 
+  // Hold comes out of reset high with POST, so no user reaches an unrepaired
+  // memory before the POST has finished. It is the one bit that a reset
+  // raises, and the collars take it only through their synchronizers.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bus_q <= '0;
+      bus_q      <= '0;
+      bus_q.hold <= CFG.post_enable;
     end else begin
       bus_q <= bus_d;
     end
@@ -711,15 +714,13 @@ module lb_mbist_seq
   a_hold_falls_at_end :
   assert property (p_hold_falls_at_end);
 
-  property p_hold_rises_at_post;
-    @(posedge clk) disable iff (!rst_n) $rose(
+  property p_hold_only_from_reset;
+    @(posedge clk) disable iff (!rst_n) !$rose(
         bus_q.hold
-    ) |-> $past(
-        post_q
     );
   endproperty
-  a_hold_rises_at_post :
-  assert property (p_hold_rises_at_post);
+  a_hold_only_from_reset :
+  assert property (p_hold_only_from_reset);
 
   // At most one memory's bits are high, so a reset lowers one collar's bits alone
   logic one_memory;

@@ -388,14 +388,17 @@ module lb_fv_mbist_collar
   assign test_answer_due = answer_ready && rst_n && answer_test;
 
   // Functional port rules
-  // Ready is high in a cycle when hold and own were both low one and three
-  // cycles before, and a cycle in collar reset counts as held.
+  // Ready is high in a cycle when own was low one cycle before and own and
+  // hold were both low three cycles before, and a cycle in collar reset counts
+  // as held.
   logic       free;
+  logic       own_seen;
   logic [2:0] free_seen;
 
   assign free = !(bus_req.hold || bus_req.own[0]);
 
   always_ff @(posedge clk) begin
+    own_seen <= bus_req.own[0];
     if (!rst_n) begin
       free_seen <= '0;
     end else begin
@@ -406,7 +409,7 @@ module lb_fv_mbist_collar
   logic ready_expected;
   logic fn_rdata_expected;
 
-  assign ready_expected = started && rst_n && !reset_last && free_seen[0] && free_seen[2];
+  assign ready_expected = started && rst_n && !reset_last && !own_seen && free_seen[2];
 
   // Checks, each one expression
   logic checking;
