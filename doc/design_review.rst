@@ -398,13 +398,14 @@ marked MB are its findings, except MB6, which a review of the RTL found.
      - high
      - The controller registers one ``own``, ``op_valid`` and ``rec_write`` bit
        per memory, so a collar decodes no memory number and a bit that is low
-       never moves at a reset. Hold resets low and is set by POST in its start
-       cycle. ``ready`` falls one cycle after ``own`` or ``hold`` as before, and
-       rises only through an ``lb_sync`` synchronizer, two cycles later than
-       before. The operation fields and the record are loaded only under the
+       never moves at a reset. ``ready`` falls one cycle after ``own`` as
+       before, and it rises, and takes ``hold``, only through an ``lb_sync``
+       synchronizer, two cycles later than before. The operation fields and
+       the record are loaded only under the
        memory's own bits, and a reset that meets a record write leaves that
        record undefined, as the specification states.
      - ``mb_reset_cases`` (controller resets in mid-run, in POST and under
        traffic, each with an access in the first cycle after it and the new
        release latency), the collar assertions ``a_ready_released`` and
-       ``a_ready_taken``, the ``mbist_fn_port`` proof (the ``ready`` rule)
+       ``a_ready_taken`` and ``a_ready_held``, the ``mbist_fn_port`` proof (the
+       ``ready`` rule)

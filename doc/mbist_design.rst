@@ -340,8 +340,8 @@ The sequencer builds the bus register input field by field each cycle:
      - TAKE through the verify drain, or through the abort drain, for the
        memory under test
    * - ``hold``
-     - resets low, is set by POST in its start cycle and clears in the last
-       busy slot of the run (or at a start that fails the check)
+     - resets to ``post_enable`` and clears in the last busy slot of the run
+       (or at a start that fails the check)
    * - ``op_valid[m]``
      - the agen's operation of this slot, for the memory under test
    * - other ``op_*``
@@ -354,10 +354,9 @@ The per-memory bits are decoded from ``mem_q`` (or ``rec_sel``) before the
 register, which adds one 3-bit compare and an AND ahead of flops that had
 their whole cycle, so the bus stays at one register stage at 600 MHz. The
 analysis record is ``bira_rec`` when the raw pass failed and the analysis
-found a repair, and the empty record otherwise. Because ``hold`` is set in the
-POST's start cycle s, the collars drop ``ready`` in cycle s + 2. It clears in
-the last busy slot s + T, and the collars release ``ready`` in cycle s + T + 4,
-which is e + 3 for the first idle cycle e.
+found a repair, and the empty record otherwise. Because ``hold`` clears in the
+last busy slot s + T, the collars release ``ready`` in cycle s + T + 4, which
+is e + 3 for the first idle cycle e.
 
 Start, abort and results
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -600,19 +599,21 @@ the collar undoes the column remap and loads the read register, and
 return nothing. The read register is shared with the test response because
 the access stage never carries two accesses at once.
 
-``ready`` is a flop of its own. It is loaded every cycle with ``free``, which
-is high when neither ``hold`` nor the collar's own bit is set, ANDed with the
-output of an ``lb_sync`` synchronizer of ``free``. So ``ready`` falls in the
-cycle after a take or a hold reaches the collar, as quickly as before, but it
-rises only two cycles after ``free`` has risen, through the synchronizer
-(section Reset crossing). Both ``ready`` and the synchronizer reset low, so
-the port refuses requests while the collar is in reset and in the first three
-cycles after the release. A collar released together with a controller that
-starts a POST therefore sees the hold before it could open. The user and the
-accept logic read the same flop, so they always agree on acceptance. The
-assertion ``a_ready_released`` checks that ``ready`` rises only in a cycle
-after both ``free`` and the synchronizer output were high, and
-``a_ready_taken`` that it is low in the cycle after ``free`` was low.
+``ready`` is a flop of its own. An ``lb_sync`` synchronizer takes ``free``,
+which is high when neither ``hold`` nor the collar's own bit is set, and
+``ready`` is loaded every cycle with the synchronizer output ANDed with the
+inverse of the own bit. So ``ready`` falls in the cycle after a take reaches
+the collar, as quickly as before, while it rises only two cycles after
+``free`` has risen and follows ``hold`` only through the synchronizer (section
+Reset crossing). Both ``ready`` and the synchronizer reset low, so the port
+refuses requests while the collar is in reset and in the first three cycles
+after the release, and a collar released while its controller is still in
+reset with POST sees the hold before it could open. The user and the accept
+logic read the same flop, so they always agree on acceptance. The assertion
+``a_ready_released`` checks that ``ready`` rises only in a cycle after both
+``free`` and the synchronizer output were high, ``a_ready_taken`` that it is
+low in the cycle after the own bit was set, and ``a_ready_held`` that it is
+low in the cycle after the synchronizer output was low.
 
 Sharing the macro
 ~~~~~~~~~~~~~~~~~
@@ -698,8 +699,8 @@ With a shared memory number, collar 0 decoded ``mem == 0`` while ``mem`` fell
 from 2 to 0 and ``op_valid`` fell beside it, and could catch a test write. With
 one bit per memory, memory 0's ``op_valid``, ``own`` and ``rec_write`` bits
 are low before the reset and stay low, so collar 0 sees no change at all.
-Hold no longer comes out of reset high, for the same reason, and POST sets it
-in its start cycle instead.
+Hold is the one bit that a controller reset raises (with POST enabled), and a
+collar takes it only through its synchronizer.
 
 .. list-table::
    :header-rows: 1
@@ -709,13 +710,13 @@ in its start cycle instead.
      - samples
      - why a controller reset is safe
    * - ``ready``
-     - ``own[m]``, ``hold``, the synchronizer output
-     - ``ready`` loads ``free`` AND the synchronizer output. A reset can only
-       raise ``free``. Once ``free`` has been low for two edges the
+     - ``own[m]``, the synchronizer output
+     - ``ready`` loads the synchronizer output AND NOT ``own[m]``. A reset can
+       only lower ``own[m]``. Once it has been high for two edges the
        synchronizer output is low, so the flop's input stays low while
-       ``free`` rises, and ``ready`` then rises from the synchronizer alone.
+       ``own[m]`` falls, and ``ready`` then rises from the synchronizer alone.
    * - ``u_release`` first flop
-     - ``free``
+     - ``free`` (``own[m]`` and ``hold``)
      - the first flop of the synchronizer, which may go metastable and has a
        whole cycle to settle before its second flop samples it
    * - ``test_valid``
@@ -760,12 +761,12 @@ read, whose compare the specification leaves undefined. The record readback
 the one that samples it, and the specification makes that read undefined.
 
 The crossing leaves one narrow window, which no design can close while
-``ready`` must fall one cycle after a take. A bit that has just risen can be
-cleared by a reset before the collar samples it: own in the cycle after the
-TAKE slot, hold in the cycle after the POST's start. The synchronizer output
-is still high in that cycle, so ``ready`` can go metastable when the reset
-lands close to the clock edge. The window is one cycle per take and per POST,
-and an integrator who asserts ``rst_n`` synchronously to ``clk`` closes it.
+``ready`` must fall one cycle after a take. An own bit that has just risen can
+be cleared by a reset before the collar samples it, in the cycle after the
+TAKE slot. The synchronizer output is still high in that cycle, so ``ready``
+can go metastable when the reset lands close to the clock edge. The window is
+one cycle per take, and an integrator who asserts ``rst_n`` synchronously to
+``clk`` closes it.
 
 RAM wrapper
 ~~~~~~~~~~~

@@ -148,15 +148,16 @@ record is applied to every functional access (section Repair).
 * while ``fn_rst_n[m]`` is asserted and in the first three cycles after its
   release,
 * while the memory is taken by a test (section Run),
-* with POST enabled, while the POST runs, for every memory (section Start).
+* with POST enabled, from the third cycle after the assertion of ``rst_n``
+  until the POST ends, for every memory (section Start).
 
 The controller takes a memory with its own bit on the test bus and holds every
-memory with the hold bit. ``ready`` falls in the cycle after either bit reaches
-the collar, and it rises only through a two-flop synchronizer in the collar,
-because a controller reset can clear both bits at any time. Exactly, ``ready``
-is high in cycle n when the collar is out of reset in cycles n − 3 to n and
-saw own and hold both low in cycles n − 1 and n − 3. The table gives the
-resulting cycles.
+memory with the hold bit. ``ready`` falls in the cycle after the own bit
+reaches the collar. It rises, and it follows the hold bit, only through a
+two-flop synchronizer in the collar, because a controller reset lowers own and
+raises hold at any time. Exactly, ``ready`` is high in cycle n when the collar
+has been out of reset in cycles n − 3 to n, own was low in cycle n − 1, and own
+and hold were both low in cycle n − 3. The table gives the resulting cycles.
 
 .. list-table::
    :header-rows: 1
@@ -170,20 +171,20 @@ resulting cycles.
      - high again from cycle g + 4
    * - given back after an abort in cycle a
      - high again from cycle a + T_PASS + 5
-   * - POST starts in cycle s
-     - low from cycle s + 2, every memory
    * - POST ends, first idle cycle e
      - high again from cycle e + 3, every memory
-   * - ``rst_n`` asserted in cycle c
-     - high again from cycle c + 3 (memory under test, or every memory
-       held by POST), no change for the others
+   * - ``rst_n`` asserted in cycle c, POST disabled
+     - high again from cycle c + 3 for the memory under test, no change for
+       the others
+   * - ``rst_n`` asserted in cycle c, POST enabled
+     - low from cycle c + 3 until the POST ends, every memory
    * - ``fn_rst_n[m]`` released, first cycle r
      - high again from cycle r + 3
 
 Each "high again" holds unless another rule keeps ``ready`` low. After a
 controller reset the synchronizer can take one more cycle on silicon, because
-the reset is asserted asynchronously, so ``ready`` then rises in cycle c + 3 or
-c + 4. In simulation it rises in cycle c + 3. A request
+the reset is asserted asynchronously, so c + 3 in the table is then c + 3 or
+c + 4. In simulation it is c + 3. A request
 accepted before ``ready`` falls is completed normally, before any test
 operation reaches the memory. A March test destroys the contents of every
 memory that it tests. The contents of the memory and of the spare rows after a
@@ -499,15 +500,14 @@ values from cycle s + 1.
 Only the first ELEMENTS elements are checked. When a program has several
 errors the lowest code is shown.
 
-With POST enabled the test bus holds every functional port off while the POST
-runs, so no user reads an unrepaired memory. The hold is set by the POST's
-start in cycle s, so ``ready`` of every memory is low from cycle s + 2, and it
-rises again in cycle e + 3, where e is the first cycle with ``busy`` low after
-the POST. The controller's reset itself holds no port, so a collar keeps
-serving its user through a controller reset until cycle s + 1. A collar whose
-``fn_rst_n`` is released together with ``rst_n`` or later, as at power-up,
-serves no request before the POST has tested its memory. The reset program
-always passes the check.
+With POST enabled the test bus holds every functional port off from the
+assertion of ``rst_n`` until the POST ends, so no user reads an unrepaired
+memory. The hold reaches ``ready`` through the collar's synchronizer, so with
+``rst_n`` asserted in cycle c, ``ready`` of every memory is low from cycle
+c + 3, and it rises again in cycle e + 3, where e is the first cycle with
+``busy`` low after the POST. A collar released from ``fn_rst_n`` while the
+controller is still in reset keeps ``ready`` low. The reset program always
+passes the check.
 
 End
 ---
@@ -684,14 +684,15 @@ Resets
 ------
 
 A reset of the controller alone (``rst_n``) clears every controller register to
-its reset value, ends any run at once and gives every memory back. Every test
-bus bit that it changes falls, so each collar sees it as a give-back. With
-``rst_n`` asserted in cycle c, ``ready`` of the memory under test (and of every
-memory while a POST holds them) is high again from cycle c + 3, and the
-``ready`` of every other memory does not change. The memory under test is
-left with undefined contents, and so are its spare rows. Every record and all
-functional traffic of the other memories are untouched. After the release,
-POST runs when enabled and holds every port from cycle s + 2 (section Start).
+its reset value, ends any run at once and gives every memory back. Every
+per-memory bit of the test bus that it changes falls, so each collar sees a
+give-back. With ``rst_n`` asserted in cycle c and POST disabled, ``ready`` of
+the memory under test is high again from cycle c + 3, and the ``ready`` of
+every other memory does not change. With POST enabled the reset raises the
+hold, and every ``ready`` is low from cycle c + 3 until the POST ends (section
+Start). The memory under test is left with undefined contents, and so are its
+spare rows. Every record and all functional traffic of the other memories are
+untouched, apart from that hold. After the release, POST runs when enabled.
 An APB access in the first cycle after the release is served from the reset
 values, and with POST enabled that cycle is POST's start cycle.
 
@@ -719,8 +720,7 @@ analysis after the release is taken as usual.
 
 Neither reset affects the other side. A request on a functional port in the
 first cycle after a controller reset is accepted as usual when ``ready`` is
-high, which it is for every memory that was neither under test nor held by
-POST.
+high.
 
 Requests that meet
 ------------------
@@ -744,8 +744,9 @@ Requests that meet
    * - functional request in the cycle a memory is taken
      - accepted while ``ready`` is high, completed before the first test
        operation
-   * - controller reset while a memory is taken or POST holds the ports
-     - every memory is given back, ``ready`` high again from cycle c + 3
+   * - controller reset while a memory is taken
+     - the memory is given back, ``ready`` high again from cycle c + 3 (with
+       POST enabled, every port is held from cycle c + 3 instead)
    * - controller reset in the cycle a record write is on the test bus
      - that memory's record is undefined (each bit old, written or zero), every
        other record is kept
