@@ -184,9 +184,10 @@ and hold were both low in cycle n − 3. The table gives the resulting cycles.
 Each "high again" holds unless another rule keeps ``ready`` low. After a
 controller reset the synchronizer can take one more cycle on silicon, because
 the reset is asserted asynchronously, so c + 3 in the table is then c + 3 or
-c + 4. In simulation it is c + 3. A request
-accepted before ``ready`` falls is completed normally, before any test
-operation reaches the memory. A March test destroys the contents of every
+c + 4. In simulation it is c + 3.
+
+A request accepted before ``ready`` falls is completed normally, before any
+test operation reaches the memory. A March test destroys the contents of every
 memory that it tests. The contents of the memory and of the spare rows after a
 run, an abort or a reset in mid-run are undefined.
 
