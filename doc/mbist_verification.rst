@@ -1045,10 +1045,13 @@ Known issues
        because PDR did not finish on them and the harnesses hold no internal
        invariants.
    * - reset-domain crossing
-     - A controller reset changes the test bus outputs asynchronously, and the
-       collars, under their own resets, sample them. The collar's ``ready``
-       flop can go metastable when a controller reset gives back a memory
-       under test. There is no reset-domain crossing check of the two resets.
+     - The collars take a controller reset only through their own bus bits
+       and a synchronizer (Lindsborg memory BIST design, section Reset
+       crossing). A controller reset asserted in the one cycle after a TAKE
+       slot can still clear the own bit just before the collar samples it,
+       and that collar's ``ready`` flop can go metastable. RTL simulation
+       cannot show either, and there is no reset-domain crossing check of
+       the two resets by a tool.
    * - layout
      - No routed layout yet (see Layout). The second attempt stalled in hold repair
        at −274 ps, and the third was still routing.

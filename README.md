@@ -328,10 +328,13 @@ split of the undetected faults.
 - The memory BIST's analysis and run-length proofs are bounded (depths 32,
   58 and 36), and the run-length proof with a fixed program completes only
   runs without a verify pass within its depth.
-- A controller reset alone changes the test bus outputs asynchronously, and
-  the collars, under their own resets, sample them, so the collar's `ready`
-  flop can go metastable when a memory under test is given back by a
-  controller reset. The two resets have no reset-domain crossing check.
+- A controller reset that is asserted in the one cycle after a TAKE slot can
+  clear the memory's own bit just before its collar samples it, so that
+  collar's `ready` flop can go metastable. Every other crossing of the
+  controller reset into the collars is made safe in the design (see the
+  memory BIST design document, section Reset crossing), and asserting `rst_n`
+  synchronously to `clk` closes this one. The two resets have no
+  reset-domain crossing check by a tool.
 - Verilator 5.052 lets the earlier of two non-blocking assignments to one
   signal in the same time step win. The analysis unit testbench lowered
   `fail_valid` that way and lost every back-to-back fail until it was changed;
