@@ -331,8 +331,8 @@ split of the undetected faults.
 - A controller reset that is asserted in the one cycle after a TAKE slot can
   clear the memory's own bit just before its collar samples it, so that
   collar's `ready` flop can go metastable. Every other crossing of the
-  controller reset into the collars is made safe in the design (see the
-  memory BIST design document, section Reset crossing), and asserting `rst_n`
+  controller reset into the collars is made safe in the design (Lindsborg
+  memory BIST design, section Reset crossing), and asserting `rst_n`
   synchronously to `clk` closes this one. The two resets have no
   reset-domain crossing check by a tool.
 - Verilator 5.052 lets the earlier of two non-blocking assignments to one
