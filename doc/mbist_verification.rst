@@ -168,14 +168,21 @@ must be low in every other cycle. The scoreboard forgets a memory's contents
 when a test takes the memory or a new record moves its words, and the writes
 in flight when its collar is reset.
 
-``ready`` is checked every cycle: low while the collar is reset and in the
-first cycle after, from t + 2 to g + 1 for TAKE slot t and GIVE slot g, and
-with POST enabled from the first edge after the assertion of ``rst_n`` until
-one cycle after the POST ends. It must be high at all other times. ``busy`` must be high in cycles s + 1 to s + T only, and
-``irq`` must equal DONE and IRQ_EN as the register writes and run ends set
-them. The port assertions cover PREADY, ``busy`` in reset, ``irq`` never high
-while busy, ``ready`` in and just after a collar reset, and ``rvalid`` only
-FN_READ_LAT cycles after an accepted read.
+``ready`` is checked every cycle against the rule of the specification's
+Functional port section. The environment keeps the own bit of each memory and
+the hold bit as the collar sees them at the end of every cycle, and expects
+``ready`` high in cycle n exactly when the collar was out of reset in cycles
+n − 3 to n, own was low in cycle n − 1, and own and hold were low in cycle
+n − 3. Own is high from cycle t + 1 to g for TAKE slot t and GIVE slot g, so
+``ready`` is low from t + 2 to g + 3. Hold is high from the cycle in which
+``rst_n`` is asserted to the cycle before the first idle cycle e of the POST,
+so with POST enabled ``ready`` is low from c + 3 to e + 2. A controller reset
+asserted in cycle c lowers own from cycle c on. ``busy`` must be high in
+cycles s + 1 to s + T only, and ``irq`` must equal DONE and IRQ_EN as the
+register writes and run ends set them. The port assertions cover PREADY,
+``busy`` in reset, ``irq`` never high while busy, ``ready`` in a collar reset
+and in the three cycles after it, and ``rvalid`` only FN_READ_LAT cycles after
+an accepted read.
 
 After every run the test reads STATUS, RESULT, SPARE_FAIL, FAIL_MAP,
 LOG_COUNT, every log entry and the record of every memory over APB and
@@ -195,7 +202,7 @@ Tests
        23,994-cycle run, 23,920 operations at the pins cycle for cycle, every
        memory PASS, the reset values of CONFIG, PROG and the element table read
        in POST's start cycle and during the run, functional requests offered
-       throughout and refused until one cycle after the POST, DONE and
+       throughout and refused until cycle e + 3 after the POST, DONE and
        ``irq`` with IRQ_EN, then random traffic on every memory
    * - ``mb_fault_classes``
      - each fault class on memory 2, run by algorithms that detect it in theory
@@ -233,10 +240,19 @@ Tests
        pass, then traffic on the memories given back
    * - ``mb_reset_cases``
      - a controller reset in the raw pass of a repaired memory while the other
-       memories serve traffic (design review MB4), an APB read and functional
-       requests in the first cycle after the release, controller and collar
-       resets in mid-traffic, and a collar reset of a memory that the run is
-       not testing
+       memories serve traffic (design review MB4), with an APB read in the
+       first cycle after the release. A one-cycle controller reset while a
+       test write of memory 2 is on the test bus and memories 0 and 1 take a
+       request in every cycle. Controller resets in the TAKE slot of memory 2
+       and in the two cycles after it. Controller and collar resets in
+       mid-traffic.
+       After every reset of a memory's port, requests are offered in every
+       cycle and the first one accepted must be the one in cycle c + 3 (or
+       r + 3 after a collar reset). A controller reset in the cycle the
+       analysis record of memory 1 is on the test bus, and one in the cycle
+       after a commit to memory 0, each followed by a record check bit by bit
+       (old, written or zero), traffic on the other memories and a new commit.
+       A collar reset of a memory that the run is not testing
    * - ``mb_record_restore``
      - records staged and committed over APB while the memory serves traffic:
        two rows and two IOs, one row named twice, a column at or above C,
@@ -410,6 +426,24 @@ names a test that hits the point, read from its own coverage data.
    * - ``cp_mb_fn_rst_in_traffic_then_access``
      - the same after a collar reset asserted in mid-traffic
      - ``mb_reset_cases``
+   * - ``cp_mb_rst_test_write_in_traffic``
+     - ``rst_n`` asserted with a test write on the bus while the other memories
+       take requests
+     - ``mb_reset_cases``
+   * - ``cp_mb_rst_analysis_record``
+     - ``rst_n`` asserted in the cycle an analysis record is on the test bus
+     - ``mb_reset_cases``
+   * - ``cp_mb_rst_commit_record``
+     - ``rst_n`` asserted in the cycle a committed record is on the test bus
+     - ``mb_reset_cases``
+   * - ``cp_mb_rst_first_ready_access``
+     - the request in cycle c + 3 after a controller reset accepted by the
+       memory under test, and none before
+     - ``mb_reset_cases``
+   * - ``cp_mb_fn_rst_first_ready_access``
+     - the request in cycle r + 3 after a collar release accepted, and none
+       before
+     - ``mb_reset_cases``
    * - ``cp_mb_abort_start``
      - an abort in a start slot
      - ``mb_abort_points``
@@ -461,12 +495,20 @@ rules are worth naming because they are easy to miss.
   and an access accepted in the cycle after a record commit may use either
   record, so the scoreboard keeps both placements for it.
 * A memory taken at an abort in cycle a is given back in slot a + T_PASS + 1,
-  so its ``ready`` rises in cycle a + T_PASS + 3.
-* After a controller reset asserted in cycle x, the memory under test is
-  ready again from cycle x + 1, and the testbench leaves cycle x itself
-  unchecked because the reset arrives in the middle of it. A test operation
-  that is at the wrapper pins in cycle x still reaches the RAM, because the
+  so its ``ready`` rises in cycle a + T_PASS + 5.
+* A controller reset asserted in cycle c lowers own during cycle c, and the
+  testbench counts own as low in that cycle, which is the specification's
+  reading for simulation. The memory under test is then ready again from
+  cycle c + 3, and every cycle is checked, cycle c included. Near a TAKE slot
+  t the rule gives more than the table of that section: with ``rst_n``
+  asserted in t or t + 1 ``ready`` never falls, and with ``rst_n`` asserted in
+  t + 2 it is low in t + 2, high in t + 3, low in t + 4 and high from t + 5.
+  The testbench expects exactly that. A test operation
+  that is at the wrapper pins in cycle c still reaches the RAM, because the
   collar is not reset. Later operations must not appear.
+* A record that a controller reset meets as it loads is checked only for bits
+  that neither the old nor the written record has set, and the tests keep
+  every request off that memory until the record is committed again.
 
 What is not checked
 -------------------
@@ -508,10 +550,11 @@ harness of ``dv/formal`` and as concurrent assertions that the test
        same way, for functional and verify-pass accesses.
      - full (PDR)
    * - ``mbist_fn_port``
-     - On the same collar: ``ready`` is low exactly in the collar's reset, the
-       cycle after it and one cycle after ``own`` or ``hold``, and ``rvalid``
-       rises exactly when a read was accepted three cycles before with no
-       collar reset since.
+     - On the same collar, with the bits of a second memory on the bus:
+       ``ready`` is high exactly when the collar was out of reset for the last
+       three cycles, ``own`` was low one cycle before and ``own`` and ``hold``
+       were low three cycles before, and ``rvalid`` rises exactly when a read
+       was accepted three cycles before with no collar reset since.
      - full (PDR)
    * - ``mbist_bira``
      - On the analysis of a memory of 16 words, 2 a row, D = 3, one spare row

@@ -217,11 +217,13 @@ module lb_gls_mbist;
         busy_last   = cycle;
         busy_cycles = busy_cycles + 1;
       end
+      // The hold falls in the first idle cycle e and reaches ready through the collar's
+      // synchronizer, so ready is low through e + 2 and high in e + 3
       for (m = 0; m < NUM_MEMS; m = m + 1) begin
-        if (busy_last < 0 || cycle <= busy_last + 1) begin
-          if (ready_of(m) !== 1'b0) fail("ready high before the POST has ended");
-        end else if (cycle == busy_last + 2 && busy !== 1'b1) begin
-          if (ready_of(m) !== 1'b1) fail("ready low in the second cycle after the POST");
+        if (busy_last < 0 || cycle <= busy_last + 3) begin
+          if (ready_of(m) !== 1'b0) fail("ready high before e + 3 after the POST");
+        end else if (cycle == busy_last + 4 && busy !== 1'b1) begin
+          if (ready_of(m) !== 1'b1) fail("ready low in e + 3 after the POST");
         end
       end
     end

@@ -15,17 +15,19 @@ package lb_mbist_env_pkg;
     lb_mbist_stream_checker stream;
     lb_mbist_run_model      model;
 
-    // Expected port state
+    // Expected port state. own and hold are the test bus bits as each collar sees them at
+    // the end of a cycle, and the histories hold cycles n to n - 3 in bits 0 to 3.
     bit                     tracking;
     longint unsigned        run_start;
-    longint unsigned        hold_from[MAX_MEMS];
-    longint unsigned        hold_until[MAX_MEMS];
-    longint unsigned        free_from[MAX_MEMS];
-    longint unsigned        free_until[MAX_MEMS];
+    longint unsigned        own_from[MAX_MEMS];
+    longint unsigned        own_until[MAX_MEMS];
     bit                     post_hold;
     longint unsigned        post_hold_from;
     longint unsigned        post_hold_until;
     logic [MAX_MEMS-1:0]    fn_rst_seen;
+    logic [3:0]             own_history[MAX_MEMS];
+    logic [3:0]             hold_history;
+    logic [3:0]             collar_up_history[MAX_MEMS];
     bit                     done_expected;
     bit                     irq_en_expected;
     bit                     pin_refused_expected;
@@ -42,9 +44,15 @@ package lb_mbist_env_pkg;
     longint unsigned        release_cycle;
     int unsigned            track_epoch;
     lb_mbist_rec_t          record_before[MAX_MEMS];
+    bit                     undefined_before[MAX_MEMS];
     longint unsigned        access_cycle;
     bit                     bus_taken;
     bit                     trace_apb;
+
+    // Records that a controller reset met as they loaded: each bit old, written or zero
+    bit                     record_undefined[MAX_MEMS];
+    lb_mbist_rec_t          record_old[MAX_MEMS];
+    lb_mbist_rec_t          record_new[MAX_MEMS];
 
     // Each test overrides body
     virtual task body();
@@ -60,6 +68,7 @@ package lb_mbist_env_pkg;
       tracking = 1'b0;
       post_hold = 1'b0;
       fn_rst_seen = '0;
+      hold_history = '0;
       done_expected = 1'b0;
       irq_en_expected = 1'b0;
       pin_refused_expected = 1'b0;
@@ -70,10 +79,11 @@ package lb_mbist_env_pkg;
       trace_apb = $test$plusargs("trace_apb");
       prog_now = default_prog(cfg);
       for (int m = 0; m < MAX_MEMS; m++) begin
-        hold_from[m] = NEVER;
-        hold_until[m] = NEVER;
-        free_from[m] = NEVER;
-        free_until[m] = NEVER;
+        own_from[m] = NEVER;
+        own_until[m] = NEVER;
+        own_history[m] = '0;
+        collar_up_history[m] = '0;
+        record_undefined[m] = 1'b0;
         traffic_rate[m] = 0;
         traffic_writes[m] = 50;
       end
@@ -87,7 +97,11 @@ package lb_mbist_env_pkg;
     function void monitor();
       longint unsigned cycle_number;
       cycle_number = vif.edge_count;
+      hold_history = {hold_history[2:0], post_hold && cycle_number >= post_hold_from &&
+                      cycle_number <= post_hold_until};
       for (int m = 0; m < int'(num_mems); m++) begin
+        own_history[m] = {own_history[m][2:0], cycle_number >= own_from[m] && cycle_number <= own_until[m]};
+        collar_up_history[m] = {collar_up_history[m][2:0], vif.fn_rst_n[m]};
         if (!vif.fn_rst_n[m] && fn_rst_seen[m]) fn.collar_reset(m, cycle_number);
         if (vif.fn_req[m].valid && vif.fn_rsp[m].ready) fn.accept(m, cycle_number, vif.fn_req[m]);
         fn.respond(m, cycle_number, vif.fn_rsp[m]);
@@ -100,20 +114,13 @@ package lb_mbist_env_pkg;
                              $sformatf("irq %0d, expected %0d", vif.irq, done_expected && irq_en_expected));
     endfunction
 
+    // ready is high in cycle n when the collar was out of reset in cycles n - 3 to n, own
+    // was low in cycle n - 1, and own and hold were low in cycle n - 3
     function void check_ready(int m, longint unsigned cycle_number);
-      bit low;
-      bit free;
-      low = !vif.fn_rst_n[m] || !fn_rst_seen[m];
-      if (post_hold && cycle_number >= post_hold_from && cycle_number <= post_hold_until) low = 1'b1;
-      if (cycle_number >= hold_from[m] && cycle_number <= hold_until[m]) low = 1'b1;
-      free = cycle_number >= free_from[m] && cycle_number <= free_until[m];
-      if (low) begin
-        lb_mbist_report::check(!vif.fn_rsp[m].ready, cycle_number,
-                               $sformatf("memory %0d: ready high, expected low", m));
-      end else if (!free) begin
-        lb_mbist_report::check(vif.fn_rsp[m].ready, cycle_number,
-                               $sformatf("memory %0d: ready low, expected high", m));
-      end
+      bit expected;
+      expected = &collar_up_history[m] && !own_history[m][1] && !own_history[m][3] && !hold_history[3];
+      lb_mbist_report::check(vif.fn_rsp[m].ready == expected, cycle_number,
+                             $sformatf("memory %0d: ready %0d, expected %0d", m, vif.fn_rsp[m].ready, expected));
     endfunction
 
     function void check_busy(longint unsigned cycle_number);
@@ -299,9 +306,10 @@ package lb_mbist_env_pkg;
       if (cfg.post_enable) begin_tracking(release_cycle, prog_now, 0);
     endtask
 
-    // Controller reset alone, asserted in cycle x. The run ends at once, and a record that
-    // the analysis had not yet written stays as it was. An operation already at the pins
-    // in cycle x still reaches the RAM, because the collar is not reset.
+    // Controller reset alone, asserted in cycle c. The run ends at once, and every test bus
+    // bit that the reset lowers is low at the end of cycle c. A record write on the bus in
+    // cycle c leaves that record undefined, an earlier one was never sent. An operation
+    // already at the pins in cycle c still reaches the RAM, because the collar is not reset.
     task reset_controller(int unsigned cycles, longint unsigned at = 0);
       longint unsigned asserted;
       if (at > 0) at_posedge(at);
@@ -311,15 +319,18 @@ package lb_mbist_env_pkg;
       asserted = vif.edge_count;
       track_epoch++;
       for (int m = 0; m < int'(num_mems); m++) begin
-        if (hold_from[m] != NEVER && hold_from[m] - 2 <= asserted && hold_until[m] >= asserted) begin
-          hold_until[m] = asserted - 1;
-          free_from[m] = asserted;
-          free_until[m] = asserted;
-          if (model.record_written[m] && model.record_slot[m] >= asserted) begin
+        if (own_from[m] != NEVER && own_from[m] <= asserted && own_until[m] >= asserted) fn.forget(m);
+        if (own_from[m] != NEVER && own_from[m] >= asserted) own_from[m] = NEVER;
+        else if (own_until[m] >= asserted) own_until[m] = asserted - 1;
+        if (tracking && model.record_written[m]) begin
+          if (model.record_slot[m] >= asserted) begin
             fn.set_record(m, record_before[m], 0);
+            record_undefined[m] = undefined_before[m];
+          end else if (model.record_slot[m] + 1 == asserted) begin
+            mark_record_undefined(m, undefined_before[m] ? record_old[m] | record_before[m] : record_before[m],
+                                  model.record[m]);
+            note(NOTE_RST_ANALYSIS_RECORD);
           end
-        end else if (hold_from[m] != NEVER && hold_from[m] - 2 > asserted) begin
-          hold_from[m] = NEVER;
         end
         stream.clear_from(m, asserted + 1);
       end
@@ -328,13 +339,22 @@ package lb_mbist_env_pkg;
       irq_en_expected = 1'b0;
       if (cfg.post_enable) begin
         post_hold = 1'b1;
-        post_hold_from = asserted + 1;
+        post_hold_from = asserted;
         post_hold_until = NEVER;
       end
       wait_cycles(cycles);
       #1;
       release_controller();
     endtask
+
+    // The functional port of memory m cannot be predicted until the record is written again
+    function void mark_record_undefined(int unsigned m, lb_mbist_rec_t old_record,
+                                        lb_mbist_rec_t new_record);
+      record_undefined[m] = 1'b1;
+      record_old[m] = visible(old_record, cfg.mem[m]);
+      record_new[m] = visible(new_record, cfg.mem[m]);
+      fn.forget(m);
+    endfunction
 
     task reset_collar(int unsigned m, int unsigned cycles, longint unsigned at = 0);
       if (at > 0) at_posedge(at);
@@ -397,7 +417,10 @@ package lb_mbist_env_pkg;
     task track_run(longint unsigned start_cycle, lb_mbist_prog_t prog, longint unsigned abort_at,
                    int unsigned epoch);
       int m;
-      for (int k = 0; k < MAX_MEMS; k++) record_before[k] = fn.record[k];
+      for (int k = 0; k < MAX_MEMS; k++) begin
+        record_before[k] = fn.record[k];
+        undefined_before[k] = record_undefined[k];
+      end
       model.begin_run(prog, start_cycle, abort_at);
       forever begin
         longint unsigned take;
@@ -405,8 +428,8 @@ package lb_mbist_env_pkg;
         m = model.next_memory();
         if (m < 0) break;
         take = model.slot;
-        hold_from[m] = take + 2;
-        hold_until[m] = NEVER;
+        own_from[m] = take + 1;
+        own_until[m] = NEVER;
         at_negedge(take + 2);
         if (epoch != track_epoch) return;
         fn.forget(m);
@@ -419,20 +442,24 @@ package lb_mbist_env_pkg;
         else spare_copy = new(m, 1'b1, 1, columns(cfg.mem[m]));
         model.run_memory(m, ram(m, 1'b0).copy(), spare_copy);
         stream.add(m, model.ops[m]);
-        if (model.record_written[m]) fn.set_record(m, model.record[m], 0);
+        if (model.record_written[m]) begin
+          fn.set_record(m, model.record[m], 0);
+          record_undefined[m] = 1'b0;
+        end
         if (!model.given[m]) break;
-        hold_until[m] = model.give[m] + 1;
+        own_until[m] = model.give[m];
       end
       model.end_run();
       // A memory taken at the abort is given back in slot a + T_PASS + 1
       if (model.aborted) begin
         for (int k = 0; k < MAX_MEMS; k++) begin
           if (model.taken[k] && (!model.given[k] || model.give[k] > abort_at)) begin
-            hold_until[k] = abort_at + T_PASS + 2;
+            own_until[k] = abort_at + T_PASS + 1;
           end
         end
       end
-      if (post_hold && post_hold_until == NEVER) post_hold_until = model.finish;
+      // The hold falls in the first cycle with busy low
+      if (post_hold && post_hold_until == NEVER) post_hold_until = model.finish - 1;
       at_posedge(model.finish);
       if (epoch != track_epoch) return;
       tracking = 1'b0;
@@ -583,12 +610,41 @@ package lb_mbist_env_pkg;
     task check_records();
       for (int m = 0; m < int'(num_mems); m++) begin
         lb_mbist_rec_t shown;
+        if (record_undefined[m]) begin
+          check_undefined_record(m);
+          continue;
+        end
         shown = visible(fn.record[m], cfg.mem[m]);
         apb_write(ADDR_REC_SEL, m);
         apb_check(ADDR_REC_VALID, rec_valid_register(shown), $sformatf("REC_VALID of memory %0d", m));
         apb_check(ADDR_REC_ROW01, {shown.row[1], shown.row[0]}, $sformatf("REC_ROW01 of memory %0d", m));
         apb_check(ADDR_REC_ROW23, {shown.row[3], shown.row[2]}, $sformatf("REC_ROW23 of memory %0d", m));
         apb_check(ADDR_REC_IO, rec_io_register(shown), $sformatf("REC_IO of memory %0d", m));
+      end
+    endtask
+
+    // A bit set in a register of an undefined record must be set in the old or the written one
+    task check_undefined_record(int unsigned m);
+      lb_mbist_rec_t old_record;
+      lb_mbist_rec_t new_record;
+      logic [31:0] data;
+      logic [31:0] allowed[4];
+      logic [APB_ADDR_W-1:0] addr[4];
+      string name[4];
+      old_record = record_old[m];
+      new_record = record_new[m];
+      addr = '{ADDR_REC_VALID, ADDR_REC_ROW01, ADDR_REC_ROW23, ADDR_REC_IO};
+      name = '{"REC_VALID", "REC_ROW01", "REC_ROW23", "REC_IO"};
+      allowed[0] = rec_valid_register(old_record) | rec_valid_register(new_record);
+      allowed[1] = {old_record.row[1], old_record.row[0]} | {new_record.row[1], new_record.row[0]};
+      allowed[2] = {old_record.row[3], old_record.row[2]} | {new_record.row[3], new_record.row[2]};
+      allowed[3] = rec_io_register(old_record) | rec_io_register(new_record);
+      apb_write(ADDR_REC_SEL, m);
+      for (int i = 0; i < 4; i++) begin
+        apb_read(addr[i], data);
+        lb_mbist_report::check((data & ~allowed[i]) == 0, access_cycle, $sformatf(
+                               "undefined %s of memory %0d reads %h, bits outside the old and written %h",
+                               name[i], m, data, allowed[i]));
       end
     endtask
 

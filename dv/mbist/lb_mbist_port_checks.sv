@@ -45,8 +45,11 @@ module lb_mbist_port_checks
     else lb_mbist_report::error(edge_count, $sformatf("memory %0d ready while in reset", m));
 
     not_ready_after_reset :
-    assert property (@(posedge clk) disable iff (!armed) $rose(fn_rst_n[m]) |-> !fn_rsp[m].ready)
-    else lb_mbist_report::error(edge_count, $sformatf("memory %0d ready in the first cycle after its reset", m));
+    assert property (@(posedge clk) disable iff (!armed)
+        !(fn_rst_n[m] && $past(fn_rst_n[m], 1) && $past(fn_rst_n[m], 2) && $past(fn_rst_n[m], 3))
+        |-> !fn_rsp[m].ready)
+    else lb_mbist_report::error(edge_count, $sformatf("memory %0d ready in the first three cycles after its reset",
+                                                      m));
 
     rvalid_after_read :
     assert property (@(posedge clk) disable iff (!armed)

@@ -151,6 +151,13 @@ module lb_mbist_tb_cover
   `MB_COVER(cp_mb_fn_rst_in_run_then_access, |(fn_first & fn_rst_in_run))
   `MB_COVER(cp_mb_fn_rst_in_traffic_then_access, |(fn_first & fn_rst_in_traffic))
 
+  // Controller resets that meet the test bus, and the first request on a port given back
+  `MB_COVER(cp_mb_rst_test_write_in_traffic, noted[NOTE_RST_TEST_WRITE])
+  `MB_COVER(cp_mb_rst_analysis_record, noted[NOTE_RST_ANALYSIS_RECORD])
+  `MB_COVER(cp_mb_rst_commit_record, noted[NOTE_RST_COMMIT_RECORD])
+  `MB_COVER(cp_mb_rst_first_ready_access, noted[NOTE_RST_FIRST_READY])
+  `MB_COVER(cp_mb_fn_rst_first_ready_access, noted[NOTE_FN_RST_FIRST_READY])
+
   // Abort points
   `MB_COVER(cp_mb_abort_start, noted[NOTE_ABORT_START])
   `MB_COVER(cp_mb_abort_take, noted[NOTE_ABORT_TAKE])

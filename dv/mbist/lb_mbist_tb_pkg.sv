@@ -66,6 +66,11 @@ package lb_mbist_tb_pkg;
     NOTE_ABORT_DRAIN,
     NOTE_ABORT_GIVE,
     NOTE_ABORT_END,
+    NOTE_RST_TEST_WRITE,
+    NOTE_RST_ANALYSIS_RECORD,
+    NOTE_RST_COMMIT_RECORD,
+    NOTE_RST_FIRST_READY,
+    NOTE_FN_RST_FIRST_READY,
     NUM_NOTES
   } lb_mbist_note_e;
 
