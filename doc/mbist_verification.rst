@@ -513,6 +513,12 @@ rules are worth naming because they are easy to miss.
 What is not checked
 -------------------
 
+* The extra cycle that the specification allows the collar's synchronizer on
+  silicon after a controller reset (``ready`` from c + 4), because simulation
+  always gives c + 3.
+* Functional accesses to a memory whose record a controller reset met as it
+  loaded, until the record is committed again. The specification leaves them
+  undefined, so the tests offer none.
 * Contents after a collar reset of the memory under test in mid-run, because
   the specification leaves the dropped operations to the collar's pipeline.
 * A record commit in the cycle of a pin start, which the specification takes
