@@ -145,11 +145,46 @@ record is applied to every functional access (section Repair).
 
 ``ready`` is low:
 
-* while ``fn_rst_n[m]`` is asserted and in the first cycle after its release,
+* while ``fn_rst_n[m]`` is asserted and in the first three cycles after its
+  release,
 * while the memory is taken by a test (section Run),
-* with POST enabled, from the first clock edge after the assertion of
-  ``rst_n`` until one cycle after the POST ends, for every memory (section
-  Start).
+* with POST enabled, from the third cycle after the assertion of ``rst_n``
+  until the POST ends, for every memory (section Start).
+
+The controller takes a memory with its own bit on the test bus and holds every
+memory with the hold bit. ``ready`` falls in the cycle after the own bit
+reaches the collar. It rises, and it follows the hold bit, only through a
+two-flop synchronizer in the collar, because a controller reset lowers own and
+raises hold at any time. Exactly, ``ready`` is high in cycle n when the collar
+has been out of reset in cycles n − 3 to n, own was low in cycle n − 1, and own
+and hold were both low in cycle n − 3. The table gives the resulting cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - event
+     - ``ready`` of the memory
+   * - taken in TAKE slot t
+     - low from cycle t + 2
+   * - given back in GIVE slot g
+     - high again from cycle g + 4
+   * - given back after an abort in cycle a
+     - high again from cycle a + T_PASS + 5
+   * - POST ends, first idle cycle e
+     - high again from cycle e + 3, every memory
+   * - ``rst_n`` asserted in cycle c, POST disabled
+     - high again from cycle c + 3 for the memory under test, no change for
+       the others
+   * - ``rst_n`` asserted in cycle c, POST enabled
+     - low from cycle c + 3 until the POST ends, every memory
+   * - ``fn_rst_n[m]`` released, first cycle r
+     - high again from cycle r + 3
+
+Each "high again" holds unless another rule keeps ``ready`` low. After a
+controller reset the synchronizer can take one more cycle on silicon, because
+the reset is asserted asynchronously, so c + 3 in the table is then c + 3 or
+c + 4. In simulation it is c + 3.
 
 A request accepted before ``ready`` falls is completed normally, before any
 test operation reaches the memory. A March test destroys the contents of every
@@ -337,7 +372,7 @@ fail) takes 2 + (4 + 160 + 8 + 20,480 + 12 + 2) + (4 + 80 + 8 + 2,560 + 12 + 2)
 
 A memory is taken in the first TAKE slot t: its ``ready`` is low from cycle
 t + 2. It is given back in the first GIVE slot g: its ``ready`` is high again
-from cycle g + 2, unless another rule holds it low.
+from cycle g + 4, unless another rule holds it low (section Functional port).
 
 Analysis and repair
 ~~~~~~~~~~~~~~~~~~~
@@ -468,8 +503,12 @@ errors the lowest code is shown.
 
 With POST enabled the test bus holds every functional port off from the
 assertion of ``rst_n`` until the POST ends, so no user reads an unrepaired
-memory. ``ready`` rises again in cycle e + 1, where e is the first cycle with
-``busy`` low after the POST. The reset program always passes the check.
+memory. The hold reaches ``ready`` through the collar's synchronizer, so with
+``rst_n`` asserted in cycle c, ``ready`` of every memory is low from cycle
+c + 3, and it rises again in cycle e + 3, where e is the first cycle with
+``busy`` low after the POST. A collar released from ``fn_rst_n`` while the
+controller is still in reset keeps ``ready`` low. The reset program always
+passes the check.
 
 End
 ---
@@ -490,7 +529,7 @@ issued up to slot a. No record or result is written in slot a + 1 or
 later. ``busy`` stays high through cycle a + T_ABORT and falls in cycle a +
 T_ABORT + 1, with DONE and ABORTED set and PASS and FAIL clear. A memory taken
 at the abort is given back in slot a + T_PASS + 1, so its ``ready`` is high
-again from cycle a + T_PASS + 3, and its contents are undefined. Every record is left as it
+again from cycle a + T_PASS + 5, and its contents are undefined. Every record is left as it
 was or as the run wrote it. An abort while idle, in a start cycle
 or while a run is already aborting does nothing.
 
@@ -646,24 +685,43 @@ Resets
 ------
 
 A reset of the controller alone (``rst_n``) clears every controller register to
-its reset value, ends any run at once and gives every memory back: ``ready``
-of a memory under test is high again from the cycle after the one in which
-``rst_n`` is asserted, unless POST holds it (section Start). The memory under test is left
-with undefined contents. Every record and all functional traffic of the other
-memories are untouched. After the release, POST runs when enabled. An APB
-access in the first cycle after the release is served from the reset values,
-and with POST enabled that cycle is POST's start cycle.
+its reset value, ends any run at once and gives every memory back. Every
+per-memory bit of the test bus that it changes falls, so each collar sees a
+give-back. With ``rst_n`` asserted in cycle c and POST disabled, ``ready`` of
+the memory under test is high again from cycle c + 3, and the ``ready`` of
+every other memory does not change. With POST enabled the reset raises the
+hold, and every ``ready`` is low from cycle c + 3 until the POST ends (section
+Start). The memory under test is left with undefined contents, and so are its
+spare rows. Every record and all functional traffic of the other memories are
+untouched, apart from that hold. After the release, POST runs when enabled.
+An APB access in the first cycle after the release is served from the reset
+values, and with POST enabled that cycle is POST's start cycle.
+
+A record write is on the test bus in the cycle after the slot REC_SLOT of an
+analysis, and in the cycle after the access phase of a REC_COMMIT. A
+controller reset asserted in that cycle meets the collar's record register as
+it loads, and leaves that memory's record undefined: each bit holds its old
+value, its written value or zero. For a commit, the functional accesses of that
+memory accepted in that cycle and the next one are undefined as well (a write
+can land in other columns or rows, and a read returns an undefined word).
+After such a reset the record must be written again, by a new run of that
+memory (POST does this when enabled) or by repeating the commit. A controller
+reset asserted in any other cycle leaves every record as it was.
 
 A reset of collar m alone (``fn_rst_n[m]``) clears its record and its
 functional pipeline, so reads accepted and not yet answered are never answered,
-and holds its ``ready`` low while it lasts and in the first cycle after its
-release. A test operation that reaches the collar while it is in reset is
+and holds its ``ready`` low while it lasts and in the first three cycles after
+its release. A test operation that reaches the collar while it is in reset is
 dropped. The controller does not see a collar reset: a run goes on, and its
-result for that memory is what its reads return. A record written by the
+result for that memory is what its reads return. A read whose answer is
+registered while the collar's reset is asserted compares an undefined word,
+and an APB read of the record of memory m completes with undefined data when
+``fn_rst_n[m]`` is asserted during its access phase. A record written by the
 analysis after the release is taken as usual.
 
 Neither reset affects the other side. A request on a functional port in the
-first cycle after a controller reset is accepted as usual when ``ready`` is high.
+first cycle after a controller reset is accepted as usual when ``ready`` is
+high.
 
 Requests that meet
 ------------------
@@ -687,6 +745,12 @@ Requests that meet
    * - functional request in the cycle a memory is taken
      - accepted while ``ready`` is high, completed before the first test
        operation
+   * - controller reset while a memory is taken
+     - the memory is given back, ``ready`` high again from cycle c + 3 (with
+       POST enabled, every port is held from cycle c + 3 instead)
+   * - controller reset in the cycle a record write is on the test bus
+     - that memory's record is undefined (each bit old, written or zero), every
+       other record is kept
    * - abort in the last busy cycle of a run, or in a start cycle
      - ignored, the run goes on
    * - write 1 to DONE or PIN_REFUSED in the cycle the bit is set
