@@ -186,6 +186,12 @@ controller reset the synchronizer can take one more cycle on silicon, because
 the reset is asserted asynchronously, so c + 3 in the table is then c + 3 or
 c + 4. In simulation it is c + 3.
 
+Near a TAKE slot t the exact rule decides. With ``rst_n`` asserted in cycle t
+or t + 1 the ``ready`` of the memory being taken never falls. With ``rst_n``
+asserted in cycle t + 2 it is low in t + 2, high in t + 3, low in t + 4 and
+high from t + 5. A request accepted in t + 3 is served as usual, because the
+memory was already given back.
+
 A request accepted before ``ready`` falls is completed normally, before any
 test operation reaches the memory. A March test destroys the contents of every
 memory that it tests. The contents of the memory and of the spare rows after a
