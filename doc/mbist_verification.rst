@@ -500,7 +500,7 @@ rules are worth naming because they are easy to miss.
   testbench counts own as low in that cycle, which is the specification's
   reading for simulation. The memory under test is then ready again from
   cycle c + 3, and every cycle is checked, cycle c included. Near a TAKE slot
-  t the rule gives more than the table of that section: with ``rst_n``
+  t, as the specification states after that table, with ``rst_n``
   asserted in t or t + 1 ``ready`` never falls, and with ``rst_n`` asserted in
   t + 2 it is low in t + 2, high in t + 3, low in t + 4 and high from t + 5.
   The testbench expects exactly that. A test operation
