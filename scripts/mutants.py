@@ -26,19 +26,21 @@ MAX_WAIVED = 2
 
 # Files that hold no unit logic
 WRAPPERS = {"lb_sync", "lb_rst_sync", "lb_iso_cell", "lb_clk_gate", "lb_mbist_ram"}
-TOPS = {"lb_core", "lb_field", "lb_mfg", "lb_mbist", "lb_mbist_top"}
+TOPS = {"lb_core", "lb_field", "lb_mfg", "lb_mbist", "lb_mbist_top", "lb_lockstep_top"}
 
-# Each block draws its own rows, the memory BIST from its lb_mbist_* files
-BLOCKS = ("lbist", "mbist")
+# Each block draws its own rows, the memory BIST from its lb_mbist_* files and the
+# lockstep comparator from its lb_lockstep_* files
+BLOCKS = ("lbist", "mbist", "lockstep")
 
 # Units tested by a testbench of another name
 UNIT_TESTS = {"prpg": "stim", "hold": "stim", "jtag": "tap", "compact": "decomp",
               "mbist_regs": "mb_post_default", "mbist_seq": "mb_run_length",
               "mbist_agen": "mb_run_length", "mbist_cmp": "mb_fail_log",
-              "mbist_bira": "mb_bira", "mbist_collar": "mb_repair_random"}
+              "mbist_bira": "mb_bira", "mbist_collar": "mb_repair_random",
+              "lockstep_queue": "ls_queue"}
 
 # Kind of a line that neither its condition nor its names decide
-CONTROL_UNITS = {"occ", "seq", "pwr", "mbist_seq", "mbist_agen"}
+CONTROL_UNITS = {"occ", "seq", "pwr", "mbist_seq", "mbist_agen", "lockstep_ctrl"}
 
 # Names that mark a line as control logic
 CONTROL_NAME = re.compile(
@@ -147,15 +149,19 @@ def joined_units(root):
 
 
 def unit_of(path):
-    """A memory BIST unit is named by its file, lb_mbist_bira_sub counting as mbist_bira."""
+    """A memory BIST or lockstep unit is named by its file, lb_mbist_bira_sub counting as
+    mbist_bira, and lb_lockstep itself as lockstep."""
     name = Path(path).stem[len("lb_"):]
-    if name.startswith("mbist_"):
+    if name.startswith(("mbist_", "lockstep_")):
         return "_".join(name.split("_")[:2])
     return name.split("_", 1)[0]
 
 
 def block_of(path):
-    return "mbist" if Path(path).stem.startswith("lb_mbist") else "lbist"
+    stem = Path(path).stem
+    if stem.startswith("lb_mbist"):
+        return "mbist"
+    return "lockstep" if stem.startswith("lb_lockstep") else "lbist"
 
 
 def unit_files(root):

@@ -11,28 +11,34 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent
-BUILDS = ("lb_field", "lb_mfg", "lb_mbist_top")
+BUILDS = ("lb_field", "lb_mfg", "lb_mbist_top", "lb_lockstep_top")
 LIMIT = 90.0
 PREFIX = "cp_"
 BRANCH_ARMS = ("if", "else", "elsif", "case")
 
-# Tests and cover points of the memory BIST carry these prefixes. Every other test and cover
+# Tests and cover points of the memory BIST and the lockstep comparator carry these
+# prefixes, as block: (build, test prefix, cover point prefix). Every other test and cover
 # point belongs to the logic BIST builds.
-MBIST_BUILD = "lb_mbist_top"
-MBIST_TEST = "mb_"
-MBIST_POINT = "cp_mb_"
+COMPANIONS = {"mbist": ("lb_mbist_top", "mb_", "cp_mb_"),
+              "lockstep": ("lb_lockstep_top", "ls_", "cp_ls_")}
 
 
 def block(build):
-    return "mbist" if build == MBIST_BUILD else "logic"
+    return next((name for name, (own, _, _) in COMPANIONS.items() if own == build), "logic")
 
 
 def test_block(name):
-    return "mbist" if name.startswith(MBIST_TEST) else "logic"
+    return next((key for key, (_, test, _) in COMPANIONS.items() if name.startswith(test)),
+                "logic")
 
 
 def point_block(name):
-    return "mbist" if name.startswith(MBIST_POINT) else "logic"
+    return next((key for key, (_, _, point) in COMPANIONS.items() if name.startswith(point)),
+                "logic")
+
+
+def point_prefix(key):
+    return COMPANIONS[key][2] if key in COMPANIONS else PREFIX
 
 
 def read_waivers(root):
@@ -217,8 +223,7 @@ def main():
             failures.append(f"cover point {name} never hit")
     for name in sorted(blocks):
         if not any(point_block(point) == name for point, _ in cover_hits):
-            failures.append(f"no {name} cover points named {MBIST_POINT if name == 'mbist' else PREFIX}* "
-                            "in the data")
+            failures.append(f"no {name} cover points named {point_prefix(name)}* in the data")
 
     for failure in failures:
         print(f"FAIL {failure}")
