@@ -11,7 +11,7 @@ HOST_PY  ?= python3
 GALOIS   := galois==0.4.12
 
 # Shipped builds, each with its top module, rtl/<build>.f and syn/<build>.mk
-BUILDS   := lb_field lb_mfg lb_mbist_top
+BUILDS   := lb_field lb_mfg lb_mbist_top lb_lockstep_top
 
 RTL_SV   := $(sort $(wildcard rtl/*.sv))
 
@@ -58,11 +58,13 @@ filelist-check:
 
 # Yosys reads each whole build and the checker reads its log. The logic BIST
 # builds have exactly one latch, that of the datapath clock gate, and the
-# memory BIST has none. Its SRAM macros are read as black boxes.
-ELAB_LATCHES_lb_field     := 1
-ELAB_LATCHES_lb_mfg       := 1
-ELAB_LATCHES_lb_mbist_top := 0
-ELAB_EXTRA_lb_mbist_top   := syn/lb_mbist_macros.sv
+# memory BIST and the lockstep comparator have none. The memory BIST's SRAM
+# macros are read as black boxes.
+ELAB_LATCHES_lb_field        := 1
+ELAB_LATCHES_lb_mfg          := 1
+ELAB_LATCHES_lb_mbist_top    := 0
+ELAB_LATCHES_lb_lockstep_top := 0
+ELAB_EXTRA_lb_mbist_top      := syn/lb_mbist_macros.sv
 
 elab: $(addprefix elab-,$(BUILDS))
 

@@ -19,7 +19,8 @@ module lb_lockstep
     localparam int unsigned REQ_W = $bits(req_t),
     localparam int unsigned SIDE_W = $bits(side_t),
     localparam int unsigned WIDTH = REQ_W + SIDE_W,
-    localparam int unsigned GROUPS = groups(WIDTH, GROUP_BITS)
+    localparam int unsigned GROUPS = groups(WIDTH, GROUP_BITS),
+    localparam int unsigned STICKY_W = STATUS_PROTOCOL_ERROR + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -76,7 +77,7 @@ module lb_lockstep
   logic                                  inject;
   logic                [BIT_INDEX_W-1:0] inject_bit;
   logic                                  inject_ok;
-  logic                [            3:0] clear_status;
+  logic                [   STICKY_W-1:0] clear_status;
   lb_lockstep_status_t                   status;
 
   // Response register
@@ -171,6 +172,7 @@ module lb_lockstep
       .main_rst_n    (main_rst_n),
       .chk_rst_n     (chk_rst_n),
       .flags         (flags),
+      .err           (err),
       .queue_error   (queue_error),
       .protocol_error(protocol_error),
       .flip          (flip),
