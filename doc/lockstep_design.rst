@@ -221,6 +221,9 @@ lb_lockstep_ctrl
    * - ``flags``
      - in
      - registered group flags
+   * - ``err``
+     - in
+     - the ``err`` rail of ``lb_lockstep_cmp``, shown as STATUS.ERR
    * - ``queue_error``, ``protocol_error``
      - in
      - from ``lb_lockstep_queue``
@@ -285,3 +288,133 @@ The block holds the response register (``rsp_q``) and the checker's input
 delay line (``u_chk_rsp_delay``), checks every limit of ``CFG`` and the
 widths at elaboration, and instantiates ``u_cmp``, ``u_queue``, ``u_ctrl`` and
 ``u_regs``. ``lb_lockstep_top`` instantiates it as ``u_lockstep``.
+
+``rsp_q`` takes the whole ``sys_rsp`` word in every cycle and is cleared only
+by ``rst_n``. ``main_rsp`` is ``rsp_q`` with ``ready`` replaced by the queue's
+registered ``ready`` and ``rvalid`` ANDed with ``rsp_deliver``, and
+``u_chk_rsp_delay`` (N stages, reset value zero) turns ``main_rsp`` into
+``chk_rsp``. The checker therefore gets the main core's ``ready`` and the
+discard decision too, N cycles later, and no field of either core's inputs
+comes from anywhere but ``rsp_q``. The compare words are ``{main_side,
+main_req}`` and ``{chk_side, chk_req}``, and the accept bit is
+``main_req.valid`` AND ``ready``. The queue gets the checker's request and
+side-band words back by splitting ``word_cmp`` at ``$bits(req_t)``.
+
+Elaboration stops with an error when ``delay`` is outside 1 to 4,
+``queue_depth`` outside N + 4 to 16, ``group_bits`` outside 8 to 32,
+``max_outstanding`` is zero, W is above 255 or G above 32. The assertions at
+the end of ``lb_lockstep`` check that ``rsp_q`` is ``sys_rsp`` of the cycle
+before, that ``main_rsp`` equals ``rsp_q`` in every field but ``ready`` and
+``rvalid`` and never shows an ``rvalid`` that ``rsp_q`` does not hold, that
+``chk_rsp`` is ``main_rsp`` of N cycles earlier (and zero in the first N
+cycles after ``rst_n``), that ``main_rsp.ready`` is low whenever
+``main_rst_n`` is low, and that ``rst_n`` low holds ``main_rsp.ready``,
+``sys_req.valid`` and both core resets low.
+
+Timing paths
+------------
+
+Most ports of ``lb_lockstep_top`` end at or start from a flop. The core words
+land in the compare input registers (``main_in_q`` and ``chk_word_q``, the
+latter behind one XOR with ``flip``), ``sys_rsp`` lands in ``rsp_q``, and
+``sys_req``, ``sys_side``, the error pair and both core resets come out of
+flops. The exceptions are short. ``main_rsp.rvalid`` passes the discard
+decision, a few gates behind the awaited counts, ``sys_req.valid`` passes the
+parity check of the release register, ``sys_rsp.ready`` decides the hand-over
+of the release register, and the APB port is answered in the access cycle.
+Inside, the compare stage is the XOR of the two compare registers and an OR
+tree of at most 32 inputs into ``flags_q``.
+
+Three paths are the longest at 600 MHz. ``main_req.valid`` enters the credit
+logic of ``lb_lockstep_queue`` (the accept bit, the open and queued counts and
+the next ``ready``), which starts late because the core's request comes out of
+its own logic. The APB access runs from ``paddr``, ``pwrite`` and ``pwdata``
+through the registered select and the refusal check of INJECT to ``prdata``
+and ``pslverr`` in the same cycle. The longest path between flops is the queue
+read check: the head entry picked by ``read_addr``, its parity tree and pointer
+compare, and the queue error that drops the entry and gates the write enables
+of every storage entry.
+
+.. list-table:: ``make synth-lb_lockstep_top``, ASAP7, 600 MHz, default configuration, before placement
+   :header-rows: 1
+   :widths: 45 55
+
+   * - figure
+     - value
+   * - cells
+     - 6,494, of them 1,568 flops (1,560 with asynchronous reset and the 8 APB
+       select flops without)
+   * - area
+     - 1,057.5 µm²
+   * - worst setup slack, slow corner
+     - +321.9 ps, ``main_req.valid`` to the open count of the queue (13 cells)
+   * - worst setup slack between flops, slow corner
+     - +664.8 ps, ``read_addr`` to a storage entry (22 cells, buffers
+       included)
+   * - worst hold slack, fast corner
+     - +21.4 ps, ``sys_rsp`` to ``rsp_q``, with ideal clocks and so only
+       indicative
+   * - unconstrained endpoints
+     - ``apb_rsp.pready`` (it follows ``rst_n``, whose path is cut before
+       clock tree synthesis) and the first flop of the ``core_reset_req``
+       synchronizer
+
+These figures are from ``syn/report.tcl`` after ``make synth`` with the flow's
+``NUM_CORES`` at 2. Layout has not been run on this block.
+
+Physical design constraints
+---------------------------
+
+``syn/lb_lockstep_top.mk`` and ``syn/lb_lockstep_top.sdc`` set up the stock
+OpenROAD flow on ASAP7 with the whole block in one run and no macros. The
+clock is 1,667 ps, mapped at the slow corner and timed at the slow and fast
+corners. Every port has its own maximum and minimum delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 14 14 40
+
+   * - ports
+     - maximum
+     - minimum
+     - reason
+   * - ``main_req``, ``main_side``, ``chk_req``, ``chk_side``
+     - 50%
+     - 30 ps
+     - they come out of the cores' logic late in the cycle
+   * - ``main_rsp``, ``chk_rsp``
+     - 50%
+     - 0
+     - the cores' logic needs most of the cycle after its inputs
+   * - ``sys_rsp``, ``sys_req``, ``sys_side``, ``apb_req``, ``apb_rsp``
+     - 30%
+     - 30 ps, outputs 0
+     - the system's interconnect and the APB master, as on the other blocks
+   * - ``err``, ``err_n``
+     - 30%
+     - 0
+     - read by the safety manager's flops
+   * - ``main_rst_n``, ``chk_rst_n``
+     - 50%
+     - 0
+     - each drives a core's reset tree, released in step with ``clk``
+   * - ``core_reset_req``
+     - 0
+     - 0
+     - asynchronous into ``lb_sync``, cut by a false path
+   * - ``rst_n``
+     - 30%
+     - 30 ps
+     - cut before clock tree synthesis, timed from then on
+
+The input minimum delay of 30 ps is the fastest clock-to-output of a library
+flop at the fast corner, because any input can come straight from a
+neighbour's flop. It credits none of the neighbours' clock insertion delay, so
+hold repair after clock tree synthesis may have to pad every input path that
+ends in a flop. ``core_reset_req`` is cut because the specification counts
+every core reset from the edge at which the synchronizer samples it, so no
+bound from the pin exists. ``rst_n`` reaches the asynchronous pin of every flop.
+``syn/lockstep_buffer_trees.tcl`` builds its fanout tree after the floorplan,
+so that placement does not buffer it as one chain, and
+``syn/lockstep_reset_timing.tcl`` drops the false path before clock tree
+synthesis, so that recovery and removal are timed from there on.
