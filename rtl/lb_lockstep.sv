@@ -262,14 +262,27 @@ module lb_lockstep
     rsp_bare.rvalid      = 1'b0;
   end
 
+  // The flops may start from any state, and the first clock edge in reset is
+  // the one that clears them, so the checks in reset start at the next edge
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   property p_reset_quiet;
-    @(posedge clk) !rst_n |-> !main_rsp.ready && !sys_req.valid && !main_rst_n && !chk_rst_n;
+    @(posedge clk) reset_seen && !rst_n |->
+        !main_rsp.ready && !sys_req.valid && !main_rst_n && !chk_rst_n;
   endproperty
   a_reset_quiet :
   assert property (p_reset_quiet);
 
   property p_ready_needs_running;
-    @(posedge clk) !main_rst_n |-> !main_rsp.ready;
+    @(posedge clk) reset_seen && !main_rst_n |-> !main_rsp.ready;
   endproperty
   a_ready_needs_running :
   assert property (p_ready_needs_running);
