@@ -117,7 +117,8 @@ lb_lockstep_cmp
        self-test failure)
    * - ``clear``
      - in
-     - clear the error pair at the end of this cycle (self-test start)
+     - clear the error pair at the end of this cycle (self-test start). A
+       mismatch or ``fault`` in the same cycle sets the pair instead.
    * - ``flags``
      - out
      - G registered group flags
@@ -133,7 +134,16 @@ lb_lockstep_cmp
 
 Internal names used by tests: ``main_in_q`` (stage 0), ``u_main_delay``,
 ``chk_word_q`` (checker compare register), ``diff`` (the W XOR outputs) and
-``flags_q``.
+``flags_q``. The ``err_n`` rail is computed from its own inverted copy of the
+flags (``flags_n_q``), so that synthesis shares no gate between the two rails.
+
+The assertions of ``lb_lockstep_delay`` and ``lb_lockstep_cmp`` check that
+every stage and compare register carries its word unchanged, which a planted
+upset breaks on purpose. A fault-injection run therefore passes the plusarg
+``+lb_lockstep_upsets``, which turns those checks off and keeps the others
+(at most one flip bit, and the error pair set and cleared by its inputs).
+Note that ``$assertoff`` with a scope argument turns off every assertion in
+Verilator 5.052.
 
 lb_lockstep_queue
 ~~~~~~~~~~~~~~~~~
