@@ -328,7 +328,8 @@ request falls, by the same rule.
 Self-test
 ~~~~~~~~~
 
-In cycle b the block leaves containment and the error pair is cleared. The
+In cycle b the block leaves containment and the error pair is cleared, so
+STATUS.CONTAINED and ``err`` are low from cycle b + 1. The
 walk flips compare bit i on the checker side, ahead of its input register, in
 cycle b + i, for i from 0 to W − 1, and flips nothing in cycle b + W. The
 flags of cycle b + i + 2 must be exactly the flag of the group that holds bit
@@ -381,7 +382,8 @@ first access cycle. PPROT is ignored.
    * - 0x00C
      - SELFTEST
      - RO
-     - bit 0 DONE (a self-test has ended since the block reset), bit 1 PASS
+     - bit 0 DONE (a self-test has passed or failed since the block reset, a
+       self-test stopped by a request has not), bit 1 PASS
        (the last one passed), bits 15:8 FAIL_BIT (the first failing bit of
        the last failing self-test, W for the check without a flip)
    * - 0x010
@@ -442,3 +444,11 @@ Requests that meet
      - one mismatch, whose syndrome holds both groups
    * - a request accepted in cycle s, the cycle the reset request is seen
      - compared and handed to the system as usual, its response discarded
+   * - a queue error in cycle b, the cycle the self-test starts
+     - the block stays contained and the error pair shows an error. The
+       self-test runs as usual.
+   * - a core reset request seen in a cycle of the self-test with a check
+     - the walk stops. A failing check in that cycle still counts as a
+       self-test failure (SELFTEST_FAIL, FAIL_BIT, containment and the error
+       pair). A passing last check does not: the cores stay in reset, and
+       DONE and PASS are unchanged.
