@@ -179,11 +179,21 @@ def split_comment(text):
 
 
 def candidate_lines(root, path):
-    """Logic lines outside the assertion block, as (line number, text)."""
+    """Logic lines outside the assertion block and the elaboration checks (generate blocks
+    named g_bad_*), as (line number, text)."""
     skip_depth = 0
+    check_indent = None
     result = []
     for number, text in enumerate((root / path).read_text(encoding="utf-8").splitlines(), 1):
         stripped = text.strip()
+        indent = len(text) - len(text.lstrip())
+        if check_indent is not None:
+            if indent == check_indent and stripped.startswith("end"):
+                check_indent = None
+            continue
+        if re.search(r"\bbegin\s*:\s*g_bad_", stripped):
+            check_indent = indent
+            continue
         if skip_depth:
             if re.match(r"`if(n)?def\b", stripped):
                 skip_depth += 1
