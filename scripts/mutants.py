@@ -37,7 +37,9 @@ UNIT_TESTS = {"prpg": "stim", "hold": "stim", "jtag": "tap", "compact": "decomp"
               "mbist_regs": "mb_post_default", "mbist_seq": "mb_run_length",
               "mbist_agen": "mb_run_length", "mbist_cmp": "mb_fail_log",
               "mbist_bira": "mb_bira", "mbist_collar": "mb_repair_random",
-              "lockstep_queue": "ls_queue"}
+              "lockstep_queue": "ls_queue", "lockstep_delay": "ls_full_rate",
+              "lockstep_cmp": "ls_mismatch", "lockstep_ctrl": "ls_mismatch",
+              "lockstep_regs": "ls_mismatch", "lockstep": "ls_ls5_input_timing"}
 
 # Kind of a line that neither its condition nor its names decide
 CONTROL_UNITS = {"occ", "seq", "pwr", "mbist_seq", "mbist_agen", "lockstep_ctrl"}
