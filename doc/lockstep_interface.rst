@@ -248,18 +248,23 @@ Errors
        the first, and stops at 65,535.
    * - queue error
      - an entry read from the queue with a byte parity error, or whose stored
-       write pointer (with its wrap bit) differs from the read pointer. The
-       entry is not loaded into the release register, and it and every entry
-       behind it are dropped, so nothing from that entry on is ever handed to
-       the system. Contained and error pair from the next cycle, QUEUE_ERROR
-       set.
+       write pointer (with its wrap bit) differs from the read pointer. An
+       entry is read in every cycle in which the queue holds one and the
+       release register is free or handed over. The entry is not loaded into
+       the release register, and it and every entry behind it are dropped, as
+       is a request that reaches its compare in that cycle, so nothing from
+       that entry on is ever handed to the system. Contained and error pair
+       from the next cycle, QUEUE_ERROR set.
    * - release or side-band parity error
      - the release register and the ``sys_side`` register keep a byte parity
        and are checked in every cycle. A parity error in the release register
        holds ``sys_req.valid`` low in that same cycle, and the request in it
-       is dropped with the queue behind it. A parity error in ``sys_side``
-       leaves the register as it is. Both are queue errors: contained and error
-       pair from the next cycle, QUEUE_ERROR set.
+       is dropped with the queue behind it and a request that reaches its
+       compare in that cycle. A parity error in ``sys_side``
+       leaves the register as it is and drops nothing, and the parity is taken
+       afresh from the register at the end of that cycle, so the error is seen
+       in that one cycle and a later flip is seen again. Both are queue
+       errors: contained and error pair from the next cycle, QUEUE_ERROR set.
    * - self-test failure
      - see section Self-test. SELFTEST_FAIL is set, the cores stay in reset,
        and the error pair shows an error from the next cycle.
