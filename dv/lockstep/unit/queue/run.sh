@@ -1,0 +1,33 @@
+#!/usr/bin/env bash
+# Build and run the lb_lockstep_queue unit testbench
+set -uo pipefail
+
+here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
+root="$(cd "${here}/../../../.." && pwd)"
+build="${LB_BUILD_DIR:-${root}/build/ls_queue}"
+mkdir -p "${build}"
+
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR="${CCACHE_DIR:-${build}/ccache}"
+fi
+
+if ! verilator --binary --timing --assert -Wall -Wno-fatal -O2 -j 2 \
+  --top-module lb_tb_queue --Mdir "${build}/obj" -o lb_tb_queue \
+  --coverage-line --coverage-expr --coverage-user "${root}/dv/coverage.vlt" \
+  "${root}/rtl/lb_lockstep_pkg.sv" \
+  "${root}/rtl/lb_lockstep_queue.sv" \
+  "${here}/lb_tb_queue_agent.sv" \
+  "${here}/lb_tb_queue.sv" >"${build}/build.log" 2>&1; then
+  tail -n 40 "${build}/build.log"
+  echo "FAIL"
+  exit 1
+fi
+
+# Verilator's own report lines start with "- " and would follow the verdict
+timeout 300 "${build}/obj/lb_tb_queue" +verilator+quiet "$@" | grep -v '^- ' | tee "${build}/run.log"
+status=${PIPESTATUS[0]}
+if [[ ${status} -ne 0 ]] || [[ "$(tail -n 1 "${build}/run.log")" != "PASS" ]]; then
+  [[ "$(tail -n 1 "${build}/run.log")" == "FAIL" ]] || echo "FAIL"
+  exit 1
+fi
