@@ -136,6 +136,7 @@ package lb_ls_env_pkg;
     req_t            last_req;
     bit              drops_allowed;
     bit              unstable_allowed;
+    longint unsigned unstable_cycle;
     longint unsigned released;
     longint unsigned skipped;
     longint unsigned latency_min;
@@ -148,6 +149,7 @@ package lb_ls_env_pkg;
       last_ready = 1'b0;
       drops_allowed = 1'b0;
       unstable_allowed = 1'b0;
+      unstable_cycle = NEVER;
       released = 0;
       skipped = 0;
       clear_latency();
@@ -198,8 +200,7 @@ package lb_ls_env_pkg;
           differences.push_back(x - delay);
         main_words.delete(x - delay);
       end
-
-      if (last_valid && !last_ready && !unstable_allowed) begin
+      if (last_valid && !last_ready && !unstable_allowed && x != unstable_cycle) begin
         lb_ls_report::check(
             vif.sys_req.valid && vif.sys_req == last_req, x, $sformatf(
             "sys_req changed while it waited for ready: %h, before %h", vif.sys_req, last_req));
@@ -239,6 +240,11 @@ package lb_ls_env_pkg;
                           "system received %h, which no clean accepted request explains", req));
     endfunction
 
+    // Requests accepted from cycle t on may be dropped, for a fault that the pins do not show
+    function void mark_dirty(longint unsigned t);
+      differences.push_back(t);
+    endfunction
+
     // Nothing lost: every clean request accepted before cycle x has reached the system
     function void check_all_given(longint unsigned x);
       foreach (accepted[i]) begin
@@ -254,34 +260,36 @@ package lb_ls_env_pkg;
   endclass
 
   class lb_ls_env;
-    virtual lb_ls_tb_if vif;
-    lb_lockstep_cfg_t   cfg;
-    int unsigned        delay;
-    int unsigned        width;
-    int unsigned        num_groups;
-    lb_ls_model         model;
-    lb_ls_system        system;
-    lb_ls_sys_checker   sys_check;
-    longint unsigned    watchdog_limit;
-    bit                 trace;
+    virtual lb_ls_tb_if    vif;
+    virtual lb_ls_fault_if fault;
+    lb_lockstep_cfg_t      cfg;
+    int unsigned           delay;
+    int unsigned           width;
+    int unsigned           num_groups;
+    lb_ls_model            model;
+    lb_ls_system           system;
+    lb_ls_sys_checker      sys_check;
+    longint unsigned       watchdog_limit;
+    bit                    trace;
 
     // Core programs and fault hooks, taken by the testbench top at every rising edge
-    lb_ls_program_t     prog;
-    word_t              output_flips      [2][longint unsigned];
-    lb_ls_core_state_t  state_flips       [2][longint unsigned];
+    lb_ls_program_t        prog;
+    word_t                 output_flips      [2][longint unsigned];
+    lb_ls_core_state_t     state_flips       [2][longint unsigned];
 
     // Pin history
-    bit                 main_rst_last;
-    bit                 rst_last;
-    longint unsigned    block_release;
-    longint unsigned    core_release;
-    longint unsigned    core_reset_seen;
-    longint unsigned    accepts;
-    bit                 accept_at_release;
-    longint unsigned    first_error;
-    longint unsigned    access_cycle;
-    bit                 bus_taken;
-    bit                 checking;
+    bit                    main_rst_last;
+    bit                    rst_last;
+    longint unsigned       block_release;
+    longint unsigned       core_release;
+    longint unsigned       core_reset_seen;
+    longint unsigned       accepts;
+    bit                    accept_at_release;
+    longint unsigned       first_error;
+    longint unsigned       access_cycle;
+    bit                    bus_taken;
+    bit                    checking;
+    bit                    internal_faults;
 
     virtual task body();
     endtask
@@ -308,6 +316,7 @@ package lb_ls_env_pkg;
       first_error = NEVER;
       bus_taken = 1'b0;
       checking = 1'b1;
+      internal_faults = 1'b0;
     endfunction
 
     function longint unsigned now();
@@ -342,6 +351,11 @@ package lb_ls_env_pkg;
       in.apb_req = vif.apb_req;
       model.step(x, in, expected);
       if (checking) compare(x, expected);
+      if (internal_faults) begin
+        if (model.ev_mismatch) sys_check.mark_dirty(x - delay - 2);
+        if (model.ev_queue_error) sys_check.mark_dirty(x - delay - 1);
+        if (model.ev_flush_from != NEVER) sys_check.mark_dirty(model.ev_flush_from);
+      end
       sys_check.observe(x, vif);
       system.observe(x, vif.rst_n, vif.sys_req, vif.sys_rsp);
 
@@ -522,6 +536,87 @@ package lb_ls_env_pkg;
       state_flips[which][x] = mask;
       note(NOTE_STATE_FAULT);
     endfunction
+
+    // Upsets and held bits inside the block, each with what the model must know of it.
+    // The pins do not show these faults, so the system-side checker takes the requests
+    // that the model drops for them as dropped. An upset of stage k of the main side
+    // reaches the compare N - k cycles later.
+    task upset_main_stage(int unsigned stage, int unsigned bit_index);
+      word_t mask;
+      internal_faults = 1'b1;
+      fault.flip_main_stage(stage, bit_index);
+      mask = '0;
+      mask[bit_index] = 1'b1;
+      add_diff(now() + delay - stage, mask);
+    endtask
+
+    task upset_chk_word(int unsigned bit_index);
+      word_t mask;
+      internal_faults = 1'b1;
+      fault.flip_chk_word(bit_index);
+      mask = '0;
+      mask[bit_index] = 1'b1;
+      add_diff(now(), mask);
+    endtask
+
+    function void add_diff(longint unsigned x, word_t mask);
+      if (model.extra_diff.exists(x)) model.extra_diff[x] ^= mask;
+      else model.extra_diff[x] = mask;
+    endfunction
+
+    // A held bit of the checker compare register takes effect at once, and keeps its value
+    // after the release until the register is next loaded
+    function void hold_chk_word(int unsigned bit_index, bit value);
+      internal_faults = 1'b1;
+      fault.chk_word_mask[bit_index] = 1'b1;
+      fault.chk_word_value[bit_index] = value;
+      model.chk_force_mask[bit_index] = 1'b1;
+      model.chk_force_value[bit_index] = value;
+      model.chk_cmp[bit_index] = value;
+    endfunction
+
+    function void free_chk_word(int unsigned bit_index);
+      fault.chk_word_mask[bit_index]  = 1'b0;
+      model.chk_force_mask[bit_index] = 1'b0;
+    endfunction
+
+    // A held XOR output of the compare
+    function void hold_diff(int unsigned bit_index, bit value);
+      internal_faults = 1'b1;
+      fault.diff_mask[bit_index] = 1'b1;
+      fault.diff_value[bit_index] = value;
+      model.diff_force_mask[bit_index] = 1'b1;
+      model.diff_force_value[bit_index] = value;
+    endfunction
+
+    function void free_diff(int unsigned bit_index);
+      fault.diff_mask[bit_index] = 1'b0;
+      model.diff_force_mask[bit_index] = 1'b0;
+    endfunction
+
+    // Queue upsets. The release register's parity error drops its request and the queue
+    // behind it in this cycle, and sys_req may fall while the system stalls it.
+    task upset_release(int unsigned bit_index);
+      fault.flip_release(bit_index);
+      internal_faults = 1'b1;
+      model.release_bad[now()] = 1'b1;
+      sys_check.unstable_cycle = now();
+    endtask
+
+    task upset_side(int unsigned bit_index);
+      internal_faults = 1'b1;
+      fault.flip_side(bit_index);
+      model.side_q[bit_index] = !model.side_q[bit_index];
+      model.side_parity_bad   = 1'b1;
+    endtask
+
+    // The stored entry at a position behind the head of the queue, at storage index
+    // read_addr + position (mod Q). Returns 0 when the model holds no entry there.
+    task upset_entry(int unsigned position, int unsigned bit_index, output bit held);
+      internal_faults = 1'b1;
+      fault.flip_entry((fault.read_addr() + position) % int'(cfg.queue_depth), bit_index);
+      held = model.poison_entry(position);
+    endtask
 
     // APB4 transfer with its access phase in the cycle after the call, or in cycle at.
     // PREADY is always high, so the response is sampled at the falling edge of the access

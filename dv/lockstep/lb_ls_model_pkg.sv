@@ -127,6 +127,7 @@ package lb_ls_model_pkg;
     bit                      ev_queue_error;
     bit                      ev_inject;
     bit                      ev_inject_refused;
+    longint unsigned         ev_flush_from;
     longint unsigned         last_walk_start;
     longint unsigned         last_release;
     longint unsigned         last_error;
@@ -134,11 +135,18 @@ package lb_ls_model_pkg;
     longint unsigned         handovers;
     longint unsigned         discards;
 
-    // Extension hooks: a difference added to the compare of a cycle (a forced compare bit),
-    // and queue errors that a fault makes in a given cycle
+    // Fault hooks. extra_diff adds a difference to the compare of a cycle (an upset in a
+    // compare register), the force masks hold bits of the checker compare register or of
+    // the XOR outputs, release_bad gives the release register a parity error in a cycle,
+    // side_parity_bad holds one in the sys_side register until it is next loaded, and an
+    // entry marked bad gives a queue error when it is read.
     word_t                   extra_diff[longint unsigned];
+    word_t                   chk_force_mask;
+    word_t                   chk_force_value;
+    word_t                   diff_force_mask;
+    word_t                   diff_force_value;
     bit                      release_bad[longint unsigned];
-    bit                      side_bad[longint unsigned];
+    bit                      side_parity_bad;
 
     function new(lb_lockstep_cfg_t cfg);
       this.cfg = cfg;
@@ -150,6 +158,10 @@ package lb_ls_model_pkg;
       num_groups = groups(width, group_bits);
       reset();
       in_reset = 1'b1;
+      chk_force_mask = '0;
+      chk_force_value = '0;
+      diff_force_mask = '0;
+      diff_force_value = '0;
       last_walk_start = NEVER;
       last_release = NEVER;
       last_error = NEVER;
@@ -192,6 +204,7 @@ package lb_ls_model_pkg;
       flags = '0;
       flags_known = 1'b0;
       inject_flip = '0;
+      side_parity_bad = 1'b0;
       fifo.delete();
       release_entry = '{req: '0, accepted: 0, bad: 1'b0};
       release_valid = 1'b0;
@@ -292,6 +305,9 @@ package lb_ls_model_pkg;
     // is set, every stored entry and the push of this cycle
     function int unsigned flush(bit from_release, ref bit push);
       int unsigned dropped;
+      if (push) ev_flush_from = cycle - delay - 2;
+      if (fifo.size() > 0) ev_flush_from = fifo[0].accepted;
+      if (from_release && release_valid) ev_flush_from = release_entry.accepted;
       dropped = fifo.size();
       fifo.delete();
       if (from_release && release_valid) dropped++;
@@ -307,6 +323,7 @@ package lb_ls_model_pkg;
       word_t flip;
       word_t main_word;
       word_t chk_word;
+      word_t diff;
       bit start;
       bit check_now;
       bit pass_now;
@@ -348,6 +365,7 @@ package lb_ls_model_pkg;
       ev_queue_error = 1'b0;
       ev_inject = 1'b0;
       ev_inject_refused = 1'b0;
+      ev_flush_from = NEVER;
 
       if (!in.rst_n) begin
         reset();
@@ -387,7 +405,7 @@ package lb_ls_model_pkg;
       out.sys_side = side_q;
       out.sys_side_known = side_known;
       release_error = release_bad.exists(x) && release_valid;
-      side_error = side_bad.exists(x);
+      side_error = side_parity_bad;
       out.sys_req = release_entry.req;
       out.sys_req.valid = release_valid && !release_error;
 
@@ -499,6 +517,7 @@ package lb_ls_model_pkg;
         if (flags_known && flags == '0 && !contained) begin
           side_q = word_cmp[WORD_W-1:REQ_W];
           side_known = word_known;
+          side_parity_bad = 1'b0;
         end else if (!flags_known) begin
           if (!word_known || side_q != word_cmp[WORD_W-1:REQ_W]) side_known = 1'b0;
         end
@@ -567,11 +586,12 @@ package lb_ls_model_pkg;
       main_word = make_word(in.main_req, in.main_side);
       chk_word = make_word(in.chk_req, in.chk_side);
       flags_known = main_known[delay] && chk_known;
-      flags = group_flags(main_pipe[delay] ^ chk_cmp ^ (extra_diff.exists(x) ? extra_diff[x] : '0));
+      diff = main_pipe[delay] ^ chk_cmp ^ (extra_diff.exists(x) ? extra_diff[x] : '0);
+      flags = group_flags(diff & ~diff_force_mask | diff_force_value & diff_force_mask);
       word_cmp = chk_cmp;
       word_known = chk_known;
       accept_cmp = accept_pipe[delay];
-      chk_cmp = chk_word ^ flip;
+      chk_cmp = (chk_word ^ flip) & ~chk_force_mask | chk_force_value & chk_force_mask;
       chk_known = 1'b1;
       for (int unsigned s = delay; s > 0; s--) begin
         main_pipe[s]   = main_pipe[s-1];
@@ -598,6 +618,13 @@ package lb_ls_model_pkg;
       for (int unsigned s = delay - 1; s > 0; s--) rst_line[s] = rst_line[s-1];
       rst_line[0] = main_rst_q;
       main_rst_q  = value;
+    endfunction
+
+    // Mark the stored entry at a position behind the head (0 is the next to be released)
+    function bit poison_entry(int unsigned position);
+      if (position >= fifo.size()) return 1'b0;
+      fifo[position].bad = 1'b1;
+      return 1'b1;
     endfunction
 
     function bit idle();

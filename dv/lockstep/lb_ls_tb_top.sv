@@ -12,6 +12,7 @@ module lb_ls_tb_top;
   import "DPI-C" function void exit(input int status);
 
   lb_ls_tb_if tb ();
+  lb_ls_fault_if faults ();
   lb_ls_env env;
 
   // Clock. The cycle number is updated before the rising edge, so every process woken by
@@ -74,6 +75,8 @@ module lb_ls_tb_top;
       .state_flip (tb.chk_state_flip),
       .output_flip(tb.chk_output_flip)
   );
+
+  lb_ls_tb_faults #(.ADDR_BITS($clog2(int'(CFG.queue_depth)))) u_faults (.fault(faults));
 
   lb_ls_tb_cover #(.CFG(CFG)) u_cover (.tb(tb));
 
@@ -145,8 +148,12 @@ module lb_ls_tb_top;
     $display("test %s, seed %0d, N %0d, Q %0d, group_bits %0d, max_outstanding %0d", name, seed,
              CFG.delay, CFG.queue_depth, CFG.group_bits, CFG.max_outstanding);
     env = create(name, tb, CFG);
-    if (env == null) lb_ls_report::error(0, $sformatf("unknown test %s", name));
-    else env.body();
+    if (env == null) begin
+      lb_ls_report::error(0, $sformatf("unknown test %s", name));
+    end else begin
+      env.fault = faults;
+      env.body();
+    end
     finish_test();
   end
 

@@ -15,6 +15,7 @@ package lb_ls_test_pkg;
   `include "ls2_selftest_start.svh"
   `include "ls5_input_timing.svh"
   `include "mismatch.svh"
+  `include "fault_hooks.svh"
 
   function automatic lb_ls_env create(string name, virtual lb_ls_tb_if vif, lb_lockstep_cfg_t cfg);
     case (name)
@@ -56,6 +57,10 @@ package lb_ls_test_pkg;
       end
       "mismatch": begin
         lb_ls_mismatch test = new(vif, cfg);
+        return test;
+      end
+      "fault_hooks": begin
+        lb_ls_fault_hooks test = new(vif, cfg);
         return test;
       end
       default: return null;
