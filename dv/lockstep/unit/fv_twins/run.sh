@@ -1,0 +1,39 @@
+#!/usr/bin/env bash
+# Run the lockstep proof harness in Verilator on random stimulus, with its concurrent twins
+set -uo pipefail
+
+here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
+root="$(cd "${here}/../../../.." && pwd)"
+build="${LB_BUILD_DIR:-${root}/build/ls_fv_twins}"
+mkdir -p "${build}"
+
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR="${CCACHE_DIR:-${build}/ccache}"
+fi
+
+if ! verilator --binary --timing --assert -Wall -Wno-fatal -O2 -j 2 \
+  --top-module lb_tb_ls_fv_twins --Mdir "${build}/obj" -o lb_tb_ls_fv_twins \
+  --coverage-line --coverage-expr --coverage-user "${root}/dv/coverage.vlt" \
+  "${root}/rtl/lb_lockstep_pkg.sv" \
+  "${root}/rtl/lb_sync.sv" \
+  "${root}/rtl/lb_lockstep_delay.sv" \
+  "${root}/rtl/lb_lockstep_cmp.sv" \
+  "${root}/rtl/lb_lockstep_queue.sv" \
+  "${root}/rtl/lb_lockstep_ctrl.sv" \
+  "${root}/rtl/lb_lockstep_regs.sv" \
+  "${root}/rtl/lb_lockstep.sv" \
+  "${root}/dv/formal/lb_fv_lockstep_block.sv" \
+  "${here}/lb_tb_ls_fv_twins.sv" >"${build}/build.log" 2>&1; then
+  tail -n 40 "${build}/build.log"
+  echo "FAIL"
+  exit 1
+fi
+
+# Verilator's own report lines start with "- " and would follow the verdict
+timeout 120 "${build}/obj/lb_tb_ls_fv_twins" +verilator+quiet "$@" | grep -v '^- ' | tee "${build}/run.log"
+status=${PIPESTATUS[0]}
+if [[ ${status} -ne 0 ]] || [[ "$(tail -n 1 "${build}/run.log")" != "PASS" ]]; then
+  [[ "$(tail -n 1 "${build}/run.log")" == "FAIL" ]] || echo "FAIL"
+  exit 1
+fi
