@@ -16,6 +16,15 @@ package lb_ls_test_pkg;
   `include "ls5_input_timing.svh"
   `include "mismatch.svh"
   `include "fault_hooks.svh"
+  `include "fault_steps.svh"
+  `include "fault_inject.svh"
+  `include "selftest_fail.svh"
+  `include "inject.svh"
+  `include "ls3_queue_upset.svh"
+  `include "ls4_queue_address.svh"
+  `include "ls4_register_upset.svh"
+  `include "meet_reset.svh"
+  `include "meet_status.svh"
 
   function automatic lb_ls_env create(string name, virtual lb_ls_tb_if vif, lb_lockstep_cfg_t cfg);
     case (name)
@@ -61,6 +70,38 @@ package lb_ls_test_pkg;
       end
       "fault_hooks": begin
         lb_ls_fault_hooks test = new(vif, cfg);
+        return test;
+      end
+      "fault_inject": begin
+        lb_ls_fault_inject test = new(vif, cfg);
+        return test;
+      end
+      "selftest_fail": begin
+        lb_ls_selftest_fail test = new(vif, cfg);
+        return test;
+      end
+      "inject": begin
+        lb_ls_inject test = new(vif, cfg);
+        return test;
+      end
+      "ls3_queue_upset": begin
+        lb_ls_ls3_queue_upset test = new(vif, cfg);
+        return test;
+      end
+      "ls4_queue_address": begin
+        lb_ls_ls4_queue_address test = new(vif, cfg);
+        return test;
+      end
+      "ls4_register_upset": begin
+        lb_ls_ls4_register_upset test = new(vif, cfg);
+        return test;
+      end
+      "meet_reset": begin
+        lb_ls_meet_reset test = new(vif, cfg);
+        return test;
+      end
+      "meet_status": begin
+        lb_ls_meet_status test = new(vif, cfg);
         return test;
       end
       default: return null;
