@@ -1,6 +1,309 @@
 Lindsborg lockstep comparator verification
 ==========================================
 
+The lockstep comparator is verified at the top level, on ``lb_lockstep_top``,
+against a cycle-accurate reference model. The model and the tests are written
+from the Lindsborg lockstep comparator interface specification, the port and
+internal-name tables of the Lindsborg lockstep comparator design and
+``lb_lockstep_pkg``, without the RTL bodies. Two instances of a small
+behavioural core run as main core and checker, and a system model answers the
+compared requests. Every output of the block is compared with the model in
+every cycle in which the specification fixes its value.
+
+Testbench
+---------
+
+The testbench top is ``lb_ls_tb_top`` in ``dv/lockstep``. The test runner
+builds it once per file list, and a test is chosen with ``+TEST=name`` and
+seeded with ``+seed=n``. Every random choice is drawn with ``$urandom`` from
+that seed. A test ends with ``PASS`` or ``FAIL`` and a matching exit status, and
+a cycle watchdog ends a test that hangs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - file list
+     - configuration
+   * - ``lb_ls_tb.f``
+     - ``LB_LOCKSTEP_CFG_DEFAULT`` (N = 2, Q = 8, 16-bit groups,
+       ``max_outstanding`` 16)
+   * - ``lb_ls_tb_n1.f``, ``lb_ls_tb_n4.f``
+     - N = 1 and N = 4
+   * - ``lb_ls_tb_g8.f``, ``lb_ls_tb_g32.f``
+     - 8-bit and 32-bit groups (G = 10 and G = 3)
+   * - ``lb_ls_tb_q6.f``
+     - the smallest queue, Q = N + 4 = 6
+
+Each variant sets one define (``LB_LS_TB_DELAY``, ``LB_LS_TB_GROUP_BITS``,
+``LB_LS_TB_QUEUE_DEPTH`` or ``LB_LS_TB_MAX_OUTSTANDING``), which ``tb_cfg()``
+of ``lb_ls_tb_pkg`` applies to the default. W is 78 in every build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - part
+     - job
+   * - ``lb_ls_tb_core.sv``
+     - the behavioural core, instantiated as ``u_main_core`` and ``u_chk_core``
+   * - ``lb_ls_tb_pkg.sv``
+     - word and program types, the build's configuration, error reporting
+   * - ``lb_ls_model_pkg.sv``
+     - the reference model
+   * - ``lb_ls_env_pkg.sv``
+     - the system model, the system-side checker, the APB4 requester, reset and
+       fault steps, and the per-cycle compare with the model
+   * - ``lb_ls_fault_if.sv``, ``lb_ls_tb_faults.sv``
+     - upsets and held bits in the design's internal names
+   * - ``lb_ls_test_pkg.sv``, ``tests/<name>.svh``
+     - one class a test, chosen by name
+   * - ``lb_ls_tb_if.sv``
+     - the top's pins, the core programs and the core fault hooks
+   * - ``lb_ls_tb_cover.sv``
+     - cover points from the pins and from run events that the environment
+       counts
+
+Cycle numbers follow the specification. The clock process counts rising edges
+before it raises ``clk``, so cycle c starts with edge c. The environment
+samples every pin at the falling edge of the cycle it checks, and drivers change
+their outputs just after a rising edge. A reset asserted after edge x is
+therefore asserted in cycle x, and ``core_reset_req`` raised after edge c is
+sampled high first at the edge that starts cycle e = c + 1.
+
+Behavioural core
+~~~~~~~~~~~~~~~~
+
+The core holds an accumulator, a 32-bit xorshift sequence, an idle count, an
+interrupt mode, a side-band level and its request register. Once its request
+is taken (or when it has none) it issues the next one in the same cycle: an
+address in a 64-word window picked from the sequence XOR the accumulator,
+write data from the accumulator, and a write or a read by a threshold. Every
+read response is folded into the accumulator and into the top half of the
+level, so a single wrong bit in either core spreads into later addresses and
+data. An interrupt makes the core write its level and accumulator to
+``irq_addr``, XORs the interrupt bits into the level and inserts a few idle
+cycles. The reset outputs are not zero: a boot read of ``boot_addr`` held
+valid in reset (so the first request after a release can be accepted in its
+first cycle) and the level ``sleep_level``. The level moves to ``run_level``
+in the first cycle after the release.
+
+The program (``lb_ls_program_t``: seed, addresses, levels, write threshold, gap
+threshold, boot read, halt) is set by the test in ``prog``. The top passes it to
+the main core at once and to the checker N cycles later, as the block does with
+every other input, so a test may change it at any time. ``halt`` stops new
+requests, which ``drain`` uses.
+
+Each core has two fault hooks. ``flip_output(core, x, mask)`` XORs ``mask``
+into the core's outputs (``{side, req}``) in cycle x, and
+``flip_state(core, x, mask)`` XORs ``mask`` into its state at the end of cycle
+x. Core 0 is the main core and core 1 the checker, so the same fault in main
+cycle t is made in checker cycle t + N.
+
+System model and system-side checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``lb_ls_system`` is a memory that answers every request handed over (``valid``
+and ``ready`` high on ``sys_req``) exactly once and in order, L cycles later
+with L drawn from ``latency_min`` to ``latency_max`` (at least 1, and never two
+responses in one cycle). ``ready_pct`` sets the chance of ``sys_rsp.ready``
+in a cycle, ``irq_pct`` the rate of interrupt bursts of 1 to 4 cycles,
+``error_pct`` the chance of a bus error, and ``spurious`` lists cycles with a
+response that no request awaits. ``rdata`` and ``error`` carry random values
+while ``rvalid`` is low, so the cores see them through both paths. The system
+is reset with the block.
+
+``lb_ls_sys_checker`` uses the pins alone. It records every request accepted
+from the main core and compares the main core's words of cycle t with the
+checker's of cycle t + N. A handed-over request must be the oldest accepted
+request not yet given, except that requests the block may drop are skipped. It
+must equal the main core's request, and no difference may have been seen in
+any cycle from the last release of the cores up to its acceptance. ``sys_req``
+must not change while ``valid`` is high and ``ready`` low, except in the cycle
+of a release register parity error. ``check_all_given`` (called by ``drain``)
+fails on any clean request that never reached the system.
+
+Reference model
+---------------
+
+``lb_ls_model`` steps once a cycle, from the block's inputs of that cycle
+(``rst_n``, ``core_reset_req``, both cores' request and side-band words,
+``sys_rsp`` and the APB request), and returns the expected outputs of the same
+cycle. It keeps the state that the specification describes, register by
+register where the specification gives a cycle: the two-flop synchronizer, the
+core resets and the checker's reset delay, the compare words (main side through
+an input register and N stages, checker side through one register with the
+flip ahead of it), the group flags, the accept bit beside the main word, the
+queue and its release register with the fall-through push, the queued and open
+counts behind the registered ``ready``, the list of handed-over requests
+awaiting a response with their acceptance cycles for the discard rule, the
+response register and the checker's input delay, the containment state, the
+self-test walk and the registers.
+
+From these it predicts, and the environment checks in every cycle:
+``main_rst_n``, ``chk_rst_n``, the whole of ``main_rsp`` and ``chk_rsp``
+(``ready``, the gated ``rvalid``, read data, bus error, interrupts),
+``sys_req.valid`` and its payload while valid, ``sys_side``, ``err`` and
+``err_n``, PREADY, and PSLVERR and PRDATA of every access. The model never reads
+a signal inside the design.
+
+A few values are left unchecked because the specification does not fix them:
+``sys_side`` until the first load after a block reset with known words (the
+reset value of the compare registers is not given), and STATUS.SELFTEST in the
+first and last cycles of a walk. The model reads the specification as follows
+where a choice had to be made:
+
+* A response leaves the open count in the cycle it is in the response register
+  (one cycle after ``sys_rsp``), which is the reading that gives the full-rate
+  condition ``max_outstanding`` ≥ N + L + 5.
+* Armed ends in cycle b, so a flag in cycle b is not a mismatch.
+* A parity error in the ``sys_side`` register does not flush the queue, and the
+  register keeps its parity error until it is next loaded.
+* A queue error on a stored entry also drops the push of the same cycle,
+  because that request is behind the bad entry.
+
+Fault helpers
+-------------
+
+Tests that plant faults inside the block use the tasks of ``lb_ls_env``. Each
+one makes the fault through ``lb_ls_fault_if`` (a non-blocking deposit, which
+Verilator takes only for a whole register, or a force of one bit, which
+``lb_ls_tb_faults`` applies with a process per bit because a force takes only
+a constant select) and tells the model what it does. Call them just after a
+rising edge, so the fault is present in that cycle (``now()``). They set
+``internal_faults``, after which the system-side checker takes the requests
+that the model drops at a mismatch or a queue error as legitimately dropped.
+Runs with planted faults need ``+lb_lockstep_upsets``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - task
+     - fault and model effect
+   * - ``upset_main_stage(k, bit)``
+     - flips a bit of ``u_cmp.main_in_q`` (k = 0) or of stage k of
+       ``u_cmp.u_main_delay``. It reaches the compare N − k cycles later.
+   * - ``upset_chk_word(bit)``
+     - flips a bit of ``u_cmp.chk_word_q``, compared in this cycle
+   * - ``hold_chk_word(bit, value)``, ``free_chk_word(bit)``
+     - holds a bit of ``chk_word_q``. The model applies the same value to its
+       checker compare word, so a held bit that the walk flips makes the model
+       expect the self-test to fail at that bit.
+   * - ``hold_diff(bit, value)``, ``free_diff(bit)``
+     - holds one XOR output of ``u_cmp.diff``
+   * - ``upset_release(bit)``
+     - flips a bit of ``u_queue.release_q``, a parity error in this cycle if
+       the register holds a request
+   * - ``upset_side(bit)``
+     - flips a bit of ``u_queue.side_q``, a parity error until the register is
+       next loaded
+   * - ``upset_entry(position, bit, held)``
+     - flips a bit of the stored entry ``position`` places behind the head, at
+       storage index ``read_addr`` + position (mod Q), and marks it bad in the
+       model (``held`` is 0 when the model has no entry there)
+
+``lb_ls_fault_if`` also has ``flip_chk_rsp_stage``, ``flip_chk_rst_stage``,
+``flip_rsp_q``, the force masks of ``write_addr`` and ``read_addr``, and
+``read_addr()``, ``write_addr()``, ``entry_bits()`` and ``release_bits()``.
+These have no model hook yet. The model's hooks are open to tests directly:
+``extra_diff`` (a difference added to the compare of a cycle), the two force
+masks, ``release_bad`` (a release parity error in a cycle), ``side_parity_bad``
+and ``poison_entry``.
+
+Other steps of ``lb_ls_env`` that tests use: ``power_on`` (a block reset, and
+the release of the cores in exactly r + N + W + 5), ``block_reset``,
+``core_reset``, ``core_reset_checked`` (a request of a given length and the
+release in b + W + 3, with b = max(e' + 2, e + 2N + 4) for running cores),
+``wait_running``, ``drain``, ``apb_read``, ``apb_write`` (with an access phase
+in a chosen cycle), ``read_expect``, ``group_bit`` and ``at_cycle``. A test
+adds a file under ``tests/``, its include and case in ``lb_ls_test_pkg.sv``
+and a row in ``dv/tests.list``.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - test
+     - what it checks
+   * - ``ls_full_rate``
+     - a ready system with L = 1 and with the longest latency that
+       ``max_outstanding`` sustains (L = ``max_outstanding`` − N − 5): one
+       request accepted in each of 600 cycles and every request handed over
+       exactly N + 3 cycles after its acceptance, then L one higher, which must
+       not sustain one a cycle
+   * - ``ls_backpressure``
+     - 6,000 cycles of stalls, latencies up to 20, interrupts, bus errors and
+       request gaps, with nothing lost at the end
+   * - ``ls_selftest_length``
+     - the release in r + N + W + 5 after a block reset of 2 cycles and one of
+       1 cycle in mid-traffic, and in e' + W + 5 after core reset requests of
+       2N + 2 and more cycles, idle and under traffic, with SELFTEST, SIZE and
+       STATUS
+   * - ``ls_core_reset``
+     - core resets under traffic with responses outstanding (ready 60 and
+       100%, latencies up to 25): responses discarded, nothing lost, the
+       release cycle by the rule, and the boot request accepted in the first
+       cycle after the release
+   * - ``ls_block_reset``
+     - block resets alone in mid-traffic, some after an injection left sticky
+       state, with an APB read in cycle r served from the reset values and the
+       boot request accepted in the first cycle after the release of the cores
+   * - ``ls_protocol_error``
+     - a response with none awaited: PROTOCOL_ERROR, no containment, the bit
+       cleared by a write of 1, traffic unchanged after it
+   * - ``ls_ls1_core_reset``
+     - design review LS1: core resets during full-rate traffic and while idle
+       with the side-band level and request payload away from their reset
+       values, no flag, no error, COUNT zero
+   * - ``ls_ls2_selftest_start``
+     - design review LS2: one-cycle requests with reset outputs that are not
+       zero (boot address 0xFFFF_FFFC and level 0xFF among them), the release
+       in e + 2N + W + 7, and a request in the middle of a walk that stops it
+   * - ``ls_ls5_input_timing``
+     - design review LS5: for 2,000 cycles of random responses and interrupts,
+       ``main_rsp`` carries ``sys_rsp`` of one cycle earlier and ``chk_rsp``
+       that of N + 1 cycles earlier
+   * - ``ls_mismatch``
+     - one bit flipped in each group (the lowest or highest bit of the group)
+       and in ``valid``, in the main core and in the checker: the error pair
+       from exactly t + N + 3, SYNDROME, STATUS 0xB01, COUNT 1, nothing from
+       the fault on handed to the system, recovery by a core reset and a clear.
+       Then state faults (an accumulator bit, a level bit) in each core, which
+       spread until they are caught.
+   * - ``ls_n1_*``, ``ls_n4_*``, ``ls_g8_*``, ``ls_g32_*``, ``ls_q6_*``
+     - ``full_rate`` and ``mismatch`` on each variant build
+   * - ``ls_fault_hooks``
+     - each fault helper once against the model: compare register upsets on
+       both sides with their error cycle, a held ``chk_word_q`` bit that the
+       self-test finds, release register, ``sys_side`` and stored entry upsets
+
+What ran
+--------
+
+Every test above passed on its build except ``ls_fault_hooks``, run with
+``scripts/run_tests.py`` on the committed tree (``vlt:`` recipe, six builds).
+A build takes about 2.5 minutes with two jobs and each test under a second.
+``ls_fault_hooks`` fails on two points that are listed as known issues:
+
+* After a ``sys_side`` upset the design raises QUEUE_ERROR once, and a write of
+  1 clears it, where the specification's check in every cycle of a register
+  left as it is sets it again (seed 1, STATUS read 0xB00 in cycle 1119,
+  expected 0xB02).
+* A stored entry upset stops the run at the queue assertion
+  ``a_read_pointer_match``, which ``+lb_lockstep_upsets`` does not turn off.
+  With the assertion made non-fatal the design matches the model in every
+  cycle of that upset.
+
+Not run here: coverage figures of these tests, the metastability model of
+``lb_sync`` (``+lb_sync_random``), and seeds other than the listed ones. The
+model has no hook yet for upsets of the checker's input and reset delay lines,
+the response register and the queue addresses. ``hold_diff`` and the helpers
+without a model hook are built with the testbench but no test here calls them.
+
 Gate-level tests
 ----------------
 

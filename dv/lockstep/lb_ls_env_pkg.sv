@@ -544,6 +544,8 @@ package lb_ls_env_pkg;
     task upset_main_stage(int unsigned stage, int unsigned bit_index);
       word_t mask;
       internal_faults = 1'b1;
+      if (trace)
+        $display("cycle %0d: upset_main_stage stage %0d bit_index %0d", now(), stage, bit_index);
       fault.flip_main_stage(stage, bit_index);
       mask = '0;
       mask[bit_index] = 1'b1;
@@ -553,6 +555,7 @@ package lb_ls_env_pkg;
     task upset_chk_word(int unsigned bit_index);
       word_t mask;
       internal_faults = 1'b1;
+      if (trace) $display("cycle %0d: upset_chk_word bit_index %0d", now(), bit_index);
       fault.flip_chk_word(bit_index);
       mask = '0;
       mask[bit_index] = 1'b1;
@@ -568,6 +571,8 @@ package lb_ls_env_pkg;
     // after the release until the register is next loaded
     function void hold_chk_word(int unsigned bit_index, bit value);
       internal_faults = 1'b1;
+      if (trace)
+        $display("cycle %0d: hold_chk_word bit_index %0d value %0d", now(), bit_index, value);
       fault.chk_word_mask[bit_index] = 1'b1;
       fault.chk_word_value[bit_index] = value;
       model.chk_force_mask[bit_index] = 1'b1;
@@ -583,6 +588,7 @@ package lb_ls_env_pkg;
     // A held XOR output of the compare
     function void hold_diff(int unsigned bit_index, bit value);
       internal_faults = 1'b1;
+      if (trace) $display("cycle %0d: hold_diff bit_index %0d value %0d", now(), bit_index, value);
       fault.diff_mask[bit_index] = 1'b1;
       fault.diff_value[bit_index] = value;
       model.diff_force_mask[bit_index] = 1'b1;
@@ -599,12 +605,14 @@ package lb_ls_env_pkg;
     task upset_release(int unsigned bit_index);
       fault.flip_release(bit_index);
       internal_faults = 1'b1;
+      if (trace) $display("cycle %0d: upset_release bit_index %0d", now(), bit_index);
       model.release_bad[now()] = 1'b1;
       sys_check.unstable_cycle = now();
     endtask
 
     task upset_side(int unsigned bit_index);
       internal_faults = 1'b1;
+      if (trace) $display("cycle %0d: upset_side bit_index %0d", now(), bit_index);
       fault.flip_side(bit_index);
       model.side_q[bit_index] = !model.side_q[bit_index];
       model.side_parity_bad   = 1'b1;
@@ -614,6 +622,8 @@ package lb_ls_env_pkg;
     // read_addr + position (mod Q). Returns 0 when the model holds no entry there.
     task upset_entry(int unsigned position, int unsigned bit_index, output bit held);
       internal_faults = 1'b1;
+      if (trace)
+        $display("cycle %0d: upset_entry position %0d bit_index %0d", now(), position, bit_index);
       fault.flip_entry((fault.read_addr() + position) % int'(cfg.queue_depth), bit_index);
       held = model.poison_entry(position);
     endtask
