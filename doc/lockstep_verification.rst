@@ -298,8 +298,10 @@ A build takes about 2.5 minutes with two jobs and each test under a second.
   With the assertion made non-fatal the design matches the model in every
   cycle of that upset.
 
-Not run here: coverage figures of these tests, the metastability model of
-``lb_sync`` (``+lb_sync_random``), and seeds other than the listed ones. The
+Every test of the default build also passed on seeds 1 to 25, and every one of
+them on each variant build on seeds 1 to 5, outside the test list. Not run
+here: ``make coverage`` and the metastability model of ``lb_sync``
+(``+lb_sync_random``), under which the exact release cycles do not hold. The
 model has no hook yet for upsets of the checker's input and reset delay lines,
 the response register and the queue addresses. ``hold_diff`` and the helpers
 without a model hook are built with the testbench but no test here calls them.
