@@ -524,3 +524,167 @@ side-band parity errors are not. The self-test proof checks a necessary
 condition of a pass, not that a fault on the flipped bit itself fails the
 walk. That the error pair rises for no other reason than a mismatch was
 tried as a property and did not close within 400 s, so it was left out.
+
+Fault, self-test, injection and meeting tests
+---------------------------------------------
+
+A second set of top-level tests plants faults at chosen cycles and sets up
+every case of the specification's table of requests that meet. They share
+``lb_ls_fault_steps`` (``dv/lockstep/tests/fault_steps.svh``), which adds to
+the fault helpers an upset of a ``u_chk_rsp_delay`` or ``u_ctrl.u_chk_rst_delay``
+stage with its model update, a ``sys_side`` flip whose parity error the model
+sees in that one cycle, the expected error cycle of a core fault (the first
+main cycle d in which the two cores' words differ gives the error pair in
+d + N + 3), and the recovery by a core reset and a clear of the sticky bits.
+Expected values come from the reference model, which checks every pin in every
+cycle, and from the specification's cycle rules, which the tests check again
+where a case turns on one cycle.
+
+The stuck address test needs the storage rule, so it works it out in the test.
+With the system stalled and the release register occupied, every push is
+written to storage, and storage index i holds the entry of the latest pointer
+that is i modulo Q. The test holds one ``write_addr`` bit at the value that
+sends the next write elsewhere until the queue is full, replays the writes on
+a copy of the storage, and marks in the model the first entry whose read finds
+a pointer other than its own. For ``read_addr`` the bit is held at the head's
+value, so the first entry whose index differs in that bit is read from the
+wrong place. A warm-up of 300 cycles under backpressure comes first, so that
+no storage entry still holds its unreset contents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - what it checks
+   * - ``ls_fault_inject``
+     - output bits of each core (``valid`` and random bits) with the error
+       pair in exactly t + N + 3, state bits of each core (address, level,
+       sequence) with the error pair d + N + 3 after the first difference,
+       every stage of the main side, the checker compare register, an
+       interrupt bit in every ``u_chk_rsp_delay`` stage (error in
+       x + N − k + 3 for stage k flipped in cycle x), a checker reset pulse
+       from every ``u_chk_rst_delay`` stage (x + N − k + 2), a stored entry at
+       positions 0 to 2 with the system stalled, the release register while it
+       is stalled, and ``sys_side``. Each is followed by STATUS, nothing
+       dropped reaching the system, and a recovery.
+   * - ``ls_selftest_fail``
+     - a ``u_cmp.diff`` bit held from the cycle b the walk starts: at 0 on bit
+       0, the last bit of group 0, the first of group 1 and bit W − 1, at 1 on
+       bit 0, the first bit of group 1, the first bit of the last group and bit
+       W − 1. The error pair from b + k + 3 for the first failing check k,
+       FAIL_BIT k, SELFTEST_FAIL, both cores held in reset, and a passing walk
+       after the force is released and a new request.
+   * - ``ls_inject``
+     - INJECT in the lowest and highest bit of every group: the error pair
+       from c + 4, SYNDROME, COUNT 1, STATUS, the write of 0 and the W1C clear
+       of MISMATCH with SYNDROME and COUNT. Refused (PSLVERR and nothing
+       changed) in the first cycle after the block reset, while contained, with
+       BIT = W, 255 and W with upper bits set, with the cores in reset before
+       the walk, and during the walk, which then passes in time.
+   * - ``ls_ls3_queue_upset``
+     - a stored entry at positions 0 to 2 with at least two entries behind it,
+       then 30% ready: none of them reaches the system, before or after the
+       core reset, and after the reset the main core gets exactly
+       ``max_outstanding`` requests accepted before the first response, so no
+       dropped request is counted as open.
+   * - ``ls_ls4_queue_address``
+     - each ``write_addr`` and ``read_addr`` bit held by a force as above: the
+       queue error at the predicted entry, nothing from it on handed to the
+       system, QUEUE_ERROR.
+   * - ``ls_ls4_register_upset``
+     - the release register flipped while stalled with 0, 1 and 4 entries
+       behind it (``sys_req.valid`` low in that cycle, all of them dropped),
+       and ``sys_side`` flipped, seen once, cleared by W1C, and seen again at a
+       second flip while contained.
+   * - ``ls_meet_reset``
+     - a mismatch in the cycle s the reset request is seen, a response in the
+       response register in cycle s (delivered to both cores, the next one
+       discarded), the request accepted in s (handed to the system), a
+       ``sys_side`` parity error in cycle b (still contained after the walk,
+       which releases the cores in b + W + 3), a request seen in the last check
+       after a failed walk (the cores stay in reset, SELFTEST keeps the failed
+       result until the next walk passes), and a request seen in a failing
+       check (the failure counts)
+   * - ``ls_meet_status``
+     - a MISMATCH clear in the thirteenth of twenty mismatch cycles (SYNDROME
+       of the new group, COUNT 8), PROTOCOL_ERROR, QUEUE_ERROR and
+       SELFTEST_FAIL each cleared in the cycle it is set again, an injection
+       with a real checker mismatch in the same compare (one mismatch with
+       both groups), and a queue error on the head read in the hand-over cycle
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points are in ``lb_ls_tb_cover`` under ``cp_ls_``. Most
+take the reference model's events of the cycle before (``ev_mismatch``,
+``ev_queue_error``, ``ev_fail``, ``ev_pass``, ``ev_protocol``, ``ev_inject``,
+``ev_inject_refused``, ``ev_discard``) or the pins. Where the model has no
+event of its own (the kind of queue error, a meeting case), the test counts a
+mark in ``lb_ls_marks`` once it has checked the case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - cover points
+     - event
+   * - ``cp_ls_error_*``
+     - mismatch, queue error, stored entry, write address, read address,
+       release parity, side parity, self-test failure, protocol error
+   * - ``cp_ls_upset_delay_line``
+     - an upset of a checker input or reset delay stage
+   * - ``cp_ls_selftest_*``
+     - a pass, a failure with a bit held at 0 and at 1
+   * - ``cp_ls_meet_*``
+     - each case of the table of requests that meet (13 points, the INJECT
+       refusals counted separately for the walk, reset and containment)
+   * - ``cp_ls_core_reset_outstanding``, ``cp_ls_discard``
+     - ``main_rst_n`` falls with requests open, a discarded response
+   * - ``cp_ls_block_reset_traffic``
+     - ``rst_n`` falls after a cycle with an accepted or presented request
+   * - ``cp_ls_first_cycle_block_apb``, ``cp_ls_first_cycle_core_accept``
+     - an APB access in cycle r, a request accepted in the first cycle of
+       ``main_rst_n``
+   * - ``cp_ls_queue_full``, ``cp_ls_open_limit``
+     - ``ready`` low with Q requests in the queue, and with
+       ``max_outstanding`` open
+   * - ``cp_ls_inject_*``
+     - taken, refused, refused with BIT ≥ W, taken in every group
+
+Results
+~~~~~~~
+
+The eight tests ran with ``scripts/run_tests.py --build build/verifier2`` on
+the default build. Every pin check against the model passed in all of them.
+``ls_selftest_fail``, ``ls_inject``, ``ls_ls4_register_upset`` and
+``ls_meet_reset`` pass. ``ls_fault_inject``, ``ls_ls3_queue_upset``,
+``ls_ls4_queue_address`` and ``ls_meet_status`` fail on design assertions that
+``+lb_lockstep_upsets`` does not turn off, and stay in the suite as known
+issues. Those rows pass ``+verilator+error+limit+1000``, so that the run goes
+on past an assertion and its own checks are still made. An ``%Error`` line
+still fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - assertion
+     - planted fault that trips it
+   * - ``a_checker_delayed`` in ``lb_lockstep``
+     - an upset of a ``u_chk_rsp_delay`` stage (``ls_fault_inject``)
+   * - ``a_read_pointer_match`` in ``lb_lockstep_queue``
+     - a flipped stored entry or a held address bit (``ls_fault_inject``,
+       ``ls_ls3_queue_upset``, ``ls_ls4_queue_address``, ``ls_meet_status``)
+
+The same eight tests also ran on seeds 100 to 115 with the assertions made
+non-fatal, and none of them had a model or test error. The whole ``ls_``
+list then ran in one build folder, and ``scripts/rtl_coverage.py --tests
+build/verifier2 --builds lb_lockstep_top`` gave 100% of the lines and
+branches of ``lb_lockstep_top`` (214 lines, 124 branches) and every
+``cp_ls_`` point hit at least once (37 points). That run had no data from
+``ls_fv_twins``, which was not in the list when it started.
+
+Note that a ``sys_side`` parity error is seen in one cycle only, because the
+specification has the parity taken afresh from the register at the end of
+that cycle. ``ls_ls4_register_upset`` checks exactly that and passes.
