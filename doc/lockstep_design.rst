@@ -142,6 +142,11 @@ every stage and compare register carries its word unchanged, which a planted
 upset breaks on purpose. A fault-injection run therefore passes the plusarg
 ``+lb_lockstep_upsets``, which turns those checks off and keeps the others
 (at most one flip bit, and the error pair set and cleared by its inputs).
+The same plusarg turns off the queue's checks that every read finds its
+stored pointer and that the in-queue count matches the entries
+(``a_read_pointer_match``, ``a_queued_count``), the checker reset line's
+checks in ``lb_lockstep_ctrl``, and the check that ``chk_rsp`` is ``main_rsp``
+of N cycles earlier (``a_checker_delayed`` in ``lb_lockstep``).
 Note that ``$assertoff`` with a scope argument turns off every assertion in
 Verilator 5.052.
 

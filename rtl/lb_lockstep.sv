@@ -303,8 +303,14 @@ module lb_lockstep
   a_main_from_register :
   assert property (p_main_from_register);
 
+  // A fault-injection run upsets the checker's delay line on purpose and
+  // turns this check off with +lb_lockstep_upsets.
+  bit upsets;
+
+  initial upsets = $test$plusargs("lb_lockstep_upsets");
+
   property p_checker_delayed;
-    @(posedge clk) disable iff (!rst_n) filled == FILL_W'(DELAY) |-> chk_rsp == $past(
+    @(posedge clk) disable iff (!rst_n || upsets) filled == FILL_W'(DELAY) |-> chk_rsp == $past(
         main_rsp, DELAY
     );
   endproperty

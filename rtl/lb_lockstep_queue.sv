@@ -475,15 +475,20 @@ module lb_lockstep_queue
   assert property (p_deliver_awaited);
 
   // The two below fail by design when a test upsets the storage or the
-  // release register, and such a test turns them off.
+  // release register, so a fault-injection run turns them off with
+  // +lb_lockstep_upsets.
+  bit upsets;
+
+  initial upsets = $test$plusargs("lb_lockstep_upsets");
+
   property p_read_pointer_match;
-    @(posedge clk) disable iff (!rst_n) read |-> !head_bad;
+    @(posedge clk) disable iff (!rst_n || upsets) read |-> !head_bad;
   endproperty
   a_read_pointer_match :
   assert property (p_read_pointer_match);
 
   property p_queued_count;
-    @(posedge clk) disable iff (!rst_n) queued_q == pending_q + fifo_count + release_count;
+    @(posedge clk) disable iff (!rst_n || upsets) queued_q == pending_q + fifo_count + release_count;
   endproperty
   a_queued_count :
   assert property (p_queued_count);
