@@ -248,18 +248,23 @@ Errors
        the first, and stops at 65,535.
    * - queue error
      - an entry read from the queue with a byte parity error, or whose stored
-       write pointer (with its wrap bit) differs from the read pointer. The
-       entry is not loaded into the release register, and it and every entry
-       behind it are dropped, so nothing from that entry on is ever handed to
-       the system. Contained and error pair from the next cycle, QUEUE_ERROR
-       set.
+       write pointer (with its wrap bit) differs from the read pointer. An
+       entry is read in every cycle in which the queue holds one and the
+       release register is free or handed over. The entry is not loaded into
+       the release register, and it and every entry behind it are dropped, as
+       is a request that reaches its compare in that cycle, so nothing from
+       that entry on is ever handed to the system. Contained and error pair
+       from the next cycle, QUEUE_ERROR set.
    * - release or side-band parity error
      - the release register and the ``sys_side`` register keep a byte parity
        and are checked in every cycle. A parity error in the release register
        holds ``sys_req.valid`` low in that same cycle, and the request in it
-       is dropped with the queue behind it. A parity error in ``sys_side``
-       leaves the register as it is. Both are queue errors: contained and error
-       pair from the next cycle, QUEUE_ERROR set.
+       is dropped with the queue behind it and a request that reaches its
+       compare in that cycle. A parity error in ``sys_side``
+       leaves the register as it is and drops nothing, and the parity is taken
+       afresh from the register at the end of that cycle, so the error is seen
+       in that one cycle and a later flip is seen again. Both are queue
+       errors: contained and error pair from the next cycle, QUEUE_ERROR set.
    * - self-test failure
      - see section Self-test. SELFTEST_FAIL is set, the cores stay in reset,
        and the error pair shows an error from the next cycle.
@@ -328,7 +333,8 @@ request falls, by the same rule.
 Self-test
 ~~~~~~~~~
 
-In cycle b the block leaves containment and the error pair is cleared. The
+In cycle b the block leaves containment and the error pair is cleared, so
+STATUS.CONTAINED and ``err`` are low from cycle b + 1. The
 walk flips compare bit i on the checker side, ahead of its input register, in
 cycle b + i, for i from 0 to W − 1, and flips nothing in cycle b + W. The
 flags of cycle b + i + 2 must be exactly the flag of the group that holds bit
@@ -381,7 +387,8 @@ first access cycle. PPROT is ignored.
    * - 0x00C
      - SELFTEST
      - RO
-     - bit 0 DONE (a self-test has ended since the block reset), bit 1 PASS
+     - bit 0 DONE (a self-test has passed or failed since the block reset, a
+       self-test stopped by a request has not), bit 1 PASS
        (the last one passed), bits 15:8 FAIL_BIT (the first failing bit of
        the last failing self-test, W for the check without a flip)
    * - 0x010
@@ -442,3 +449,11 @@ Requests that meet
      - one mismatch, whose syndrome holds both groups
    * - a request accepted in cycle s, the cycle the reset request is seen
      - compared and handed to the system as usual, its response discarded
+   * - a queue error in cycle b, the cycle the self-test starts
+     - the block stays contained and the error pair shows an error. The
+       self-test runs as usual.
+   * - a core reset request seen in a cycle of the self-test with a check
+     - the walk stops. A failing check in that cycle still counts as a
+       self-test failure (SELFTEST_FAIL, FAIL_BIT, containment and the error
+       pair). A passing last check does not: the cores stay in reset, and
+       DONE and PASS are unchanged.
