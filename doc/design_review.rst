@@ -411,3 +411,89 @@ marked MB are its findings, except MB6, which a review of the RTL found.
        release latency), the collar assertions ``a_ready_released`` and
        ``a_ready_taken`` and ``a_ready_held``, the ``mbist_fn_port`` proof (the
        ``ready`` rule)
+
+Lockstep comparator
+-------------------
+
+The lockstep comparator's plan was reviewed in the same way before its RTL,
+by a reviewer who had only the requirements and the plan and who worked cases
+through ordinary operation, limits, errors, resets and budgets. The budgets
+(alignment of the two compare words in cycle t + N + 1, release in t + N + 3
+with a fall-through push, N + 4 queue entries for one request a cycle,
+``max_outstanding`` of at least N + 4 plus the response latency, the error
+bound, and the compare and release paths at 600 MHz) came out without a
+fault. The rows marked LS are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LS1
+     - Both core resets are asserted in one cycle. Two cycles later the
+       compare holds the main core's last running words against the checker
+       in reset, so every core reset flags a mismatch (even of an idle core
+       whose sleep output differs from its reset value), contains the block
+       and leaves the core stalled or reports a false error.
+     - high
+     - ``chk_rst_n`` is ``main_rst_n`` delayed by N cycles on both edges, so
+       the two words stay aligned through the reset. Requests accepted before
+       the reset request are compared and released as usual.
+     - ``ls_ls1_core_reset`` (core reset during full-rate traffic and during
+       idle with side outputs that differ from their reset values: no flag,
+       no error, responses discarded), ``ls_core_reset``
+   * - LS2
+     - The self-test starts while the main side's delay line still holds
+       running words or its reset zeros (a short reset request, or a core
+       output such as a boot address that is not zero in reset), so the walk
+       fails at once and the cores stay in reset after every power-up.
+     - high
+     - The self-test starts N + 2 cycles after both cores are in reset, the
+       compare is armed and containment cleared when it starts, and the
+       specification gives its exact length (W + 5 cycles from the fall of a
+       long enough request).
+     - ``ls_ls2_selftest_start`` (a one-cycle request, cores with reset
+       outputs that are not zero), ``ls_selftest_length`` (exact length after
+       ``rst_n`` and after a core reset), the ``lockstep_selftest`` proof
+   * - LS3
+     - A parity error on queue entry A stops A, but B and C behind it are
+       still released, now or after the core reset, so the system sees a
+       stimulation enable without the amplitude write before it, and the core
+       takes B's response as A's.
+     - high
+     - On a parity or pointer error nothing from that entry on is ever
+       released, and those entries count as never released, so no response
+       is awaited for them.
+     - ``ls_ls3_queue_upset`` (an upset stored entry with entries behind it
+       under backpressure), ``ls_queue``, the ``lockstep_order`` and
+       ``lockstep_order_pair`` proofs (the released stream is an in-order
+       prefix of the compared stream)
+   * - LS4
+     - A stuck queue address bit loses two entries and replays two stale
+       ones, all with good parity, and nothing is seen. An upset in the
+       release register while the system stalls sends a wrong address.
+     - high
+     - Each entry stores its write pointer with the wrap bit under the
+       parity, compared with the read pointer on every read. The release and
+       ``sys_side`` registers keep their parity and are checked in every
+       cycle, and ``sys_req.valid`` is gated by the check.
+     - ``ls_ls4_queue_address`` (a held storage address bit),
+       ``ls_ls4_register_upset`` (upsets of the release register and of
+       ``sys_side``), ``ls_queue``
+   * - LS5
+     - ``main_rsp`` passes unregistered to the main core while the checker's
+       copy is captured by the delay line, so an input that changes near a
+       clock edge (an interrupt from another reset domain) is taken by one
+       core and not the other, which gives a false error and a stalled core.
+     - medium
+     - The response word is registered once at the block's boundary, and
+       that register feeds both the main core and the delay line, at one
+       cycle more response latency.
+     - ``ls_ls5_input_timing`` (interrupts and responses in random cycles
+       reach the main core one cycle later and the checker N cycles after
+       that), the assertions ``a_main_from_register`` and
+       ``a_checker_delayed`` of ``lb_lockstep``
