@@ -9,9 +9,10 @@ from the grant until the CUT has been reset again.
 The logic BIST is at release 1.0: every feature of both builds is in and
 tested at the top level, and no data corruption or hang is known. Its scan
 stitching and fault grading have since been reworked (see Measured results).
-The repository also holds the memory BIST, a companion block described below,
-which is built and tested end to end. The targets that are missed are listed
-with their best figures under Known issues.
+The repository also holds two companion blocks described below, each usable
+alone: the memory BIST and the lockstep comparator, both built and tested end
+to end. The targets that are missed are listed with their best figures under
+Known issues.
 
 ```
           APB4                    JTAG (lb_mfg)
@@ -156,6 +157,60 @@ spare rows and 2 spare IOs, 64 × 21 with none).
   memories are tested and repaired.
 - APB4 register file with a C header (`sw/lb_mbist_regs.h`).
 
+## Lockstep comparator
+
+The lockstep comparator runs two copies of the neurostimulator's controller
+core, a main core and a checker core, with the checker N cycles behind. It
+compares every output of the two cores in every cycle and lets a request of
+the main core out to the system only after it has been compared, so a fault in
+either core or in the comparator stops at the block, shows on a two-rail error
+pair within N + 3 cycles and keeps the cores isolated until they are reset.
+Before the cores run, the comparator flips each compare bit in turn and
+checks that exactly its group flags it. `lb_lockstep_top` is the reference
+integration with a 32-bit data port, 8 interrupts and 8 side-band outputs
+(W = 78 compared bits).
+
+```
+     main core                                   checker core (N cycles behind)
+   req, side |  ^ main_rsp                   req, side |  ^ chk_rsp
+             v  |                                      v  |
+     +----------+--------------------------------------+--+----------+
+     | lb_lockstep                                          |        |
+     |  lb_lockstep_cmp: input registers, main delay (N),   |        |
+     |   grouped XOR compare, flip, group flags, err/err_n  |        |
+     |        | flags, checker word          response register --> delay (N)
+     |        v                                     ^                 |
+     |  lb_lockstep_queue: credit ready, FIFO with  |                 |
+     |   parity and stored pointers, release and    |                 |
+     |   side registers, open and awaited counts    |                 |
+     |  lb_lockstep_ctrl: core resets, self-test,   |                 |
+     |   containment, syndrome, count               |                 |
+     |  lb_lockstep_regs: APB4                      |                 |
+     +--------+---------------------------+---------+-----------------+
+              | sys_req, sys_side          ^ sys_rsp        err, err_n, main_rst_n, chk_rst_n
+              v                            |
+                          system
+```
+
+- Generic in its request, response and side-band structs, one configuration
+  struct (`lb_lockstep_cfg_t`: N from 1 to 4, queue depth from N + 4 to 16,
+  compare groups of 8 to 32 bits, up to 255 outstanding requests), each limit
+  checked at elaboration.
+- One request a cycle sustained with a ready system, released N + 3 cycles
+  after its acceptance, and the side-band outputs with the same latency.
+- A containment queue whose entries carry byte parity and their write
+  pointer, checked on every read, and a release and side-band register
+  checked in every cycle, so that nothing from a bad entry on is released.
+- The system's response word registered once for both cores, responses of
+  requests older than a core reset discarded, and a protocol error for a
+  response with none awaited.
+- Core resets owned by the block, the checker's released exactly N cycles
+  after the main core's, and a self-test of W + 5 cycles after each reset.
+- APB4 registers with sticky status, the first mismatch's syndrome, a
+  mismatch count, the self-test result and a one-cycle injection for an
+  end-to-end test of the reaction path, with a C header
+  (`sw/lb_lockstep_regs.h`).
+
 ## Documents
 
 | document | file | content |
@@ -163,12 +218,16 @@ spare rows and 2 spare IOs, 64 × 21 with none).
 | Lindsborg-LBIST interface specification | `doc/interface.rst` | ports, registers, timing of every CUT control output, run length, errors, safety and resets |
 | Lindsborg-LBIST design | `doc/design.rst` | units, internal strobes and their timing, physical design and its constraints |
 | Lindsborg-LBIST verification | `doc/verification.rst` | testbench, reference model, tests, proofs and measured figures |
-| Design review | `doc/design_review.rst` | review findings of both blocks with their fixes and covering tests |
+| Design review | `doc/design_review.rst` | review findings of every block with their fixes and covering tests |
 | register header | `sw/lb_regs.h` | register map for software |
 | Lindsborg memory BIST interface specification | `doc/mbist_interface.rst` | ports, registers, program, run length, analysis and repair, resets, requests that meet |
 | Lindsborg memory BIST design | `doc/mbist_design.rst` | units, test bus, signals between units |
 | Lindsborg memory BIST verification | `doc/mbist_verification.rst` | testbench, reference model, fault model, tests, proofs, coverage, mutants, layout |
 | memory BIST register header | `sw/lb_mbist_regs.h` | register map for software |
+| Lindsborg lockstep comparator interface specification | `doc/lockstep_interface.rst` | configuration, port structs, ports, release and flow control, errors, resets, self-test, registers, requests that meet |
+| Lindsborg lockstep comparator design | `doc/lockstep_design.rst` | units, their ports and internal names, timing paths, physical design |
+| Lindsborg lockstep comparator verification | `doc/lockstep_verification.rst` | testbench, reference model, fault helpers, tests, proofs, gate-level tests |
+| lockstep register header | `sw/lb_lockstep_regs.h` | register map for software |
 
 ## Build and test
 
