@@ -171,25 +171,29 @@ integration with a 32-bit data port, 8 interrupts and 8 side-band outputs
 (W = 78 compared bits).
 
 ```
-     main core                                   checker core (N cycles behind)
-   req, side |  ^ main_rsp                   req, side |  ^ chk_rsp
-             v  |                                      v  |
-     +----------+--------------------------------------+--+----------+
-     | lb_lockstep                                          |        |
-     |  lb_lockstep_cmp: input registers, main delay (N),   |        |
-     |   grouped XOR compare, flip, group flags, err/err_n  |        |
-     |        | flags, checker word          response register --> delay (N)
-     |        v                                     ^                 |
-     |  lb_lockstep_queue: credit ready, FIFO with  |                 |
-     |   parity and stored pointers, release and    |                 |
-     |   side registers, open and awaited counts    |                 |
-     |  lb_lockstep_ctrl: core resets, self-test,   |                 |
-     |   containment, syndrome, count               |                 |
-     |  lb_lockstep_regs: APB4                      |                 |
-     +--------+---------------------------+---------+-----------------+
-              | sys_req, sys_side          ^ sys_rsp        err, err_n, main_rst_n, chk_rst_n
-              v                            |
-                          system
+      main core               checker core, N cycles behind
+   req, side   ^ main_rsp       req, side   ^ chk_rsp
+       |       |                    |       |
+  +----v-------+--------------------v-------+-------------------+
+  | lb_lockstep                             |                   |
+  |  +--------------------------------+   delay (N) <-- response register
+  |  | lb_lockstep_cmp                |                   ^     |
+  |  |  main delay (N), flip, grouped |                   |     |
+  |  |  XOR, group flags, err, err_n  |------------------------------> err, err_n
+  |  +---+-----------------------+----+                   |     |
+  |      | flags                 | checker word           |     |
+  |  +---v-----------+     +-----v--------------------+   |     |
+  |  | lb_lockstep   |---->| lb_lockstep_queue        |   |     |
+  |  | _ctrl         |     |  credit ready, FIFO with |   |     |
+  |  |  core resets, |<----|  parity and pointers,    |   |     |
+  |  |  self-test,   |     |  release and side regs   |   |     |
+  |  |  containment  |     +-----+--------------------+   |     |
+  |  +---^-------+---+           |                        |     |
+  |      |       +---------------------------------------------> main_rst_n, chk_rst_n
+  |  lb_lockstep_regs <-- APB4   |                        |     |
+  +------------------------------+------------------------+-----+
+                                 v sys_req, sys_side      | sys_rsp
+                               system --------------------+
 ```
 
 - Generic in its request, response and side-band structs, one configuration
