@@ -656,29 +656,20 @@ Results
 ~~~~~~~
 
 The eight tests ran with ``scripts/run_tests.py --build build/verifier2`` on
-the default build. Every pin check against the model passed in all of them.
-``ls_selftest_fail``, ``ls_inject``, ``ls_ls4_register_upset`` and
-``ls_meet_reset`` pass. ``ls_fault_inject``, ``ls_ls3_queue_upset``,
-``ls_ls4_queue_address`` and ``ls_meet_status`` fail on design assertions that
-``+lb_lockstep_upsets`` does not turn off, and stay in the suite as known
-issues. Those rows pass ``+verilator+error+limit+1000``, so that the run goes
-on past an assertion and its own checks are still made. An ``%Error`` line
-still fails the test.
+the default build and pass, with every pin check against the model. The rows
+that plant upsets pass ``+lb_lockstep_upsets`` and
+``+verilator+error+limit+1000``, so that a run goes on past a failing
+assertion and its own checks are still made. An ``%Error`` line still fails
+the test.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
+The eight tests also ran on seeds 1 to 6 on the builds with N = 1 and with
+the smallest queue (Q = 6), with no error. The one exception is
+``ls4_queue_address`` on Q = 6, which fails its own check that the queue depth
+is a power of two, because a held write address bit can then point past the
+last entry. Its other checks passed on that build.
 
-   * - assertion
-     - planted fault that trips it
-   * - ``a_checker_delayed`` in ``lb_lockstep``
-     - an upset of a ``u_chk_rsp_delay`` stage (``ls_fault_inject``)
-   * - ``a_read_pointer_match`` in ``lb_lockstep_queue``
-     - a flipped stored entry or a held address bit (``ls_fault_inject``,
-       ``ls_ls3_queue_upset``, ``ls_ls4_queue_address``, ``ls_meet_status``)
-
-The same eight tests also ran on seeds 100 to 115 with the assertions made
-non-fatal, and none of them had a model or test error. The whole ``ls_``
+On the default build they also ran on seeds 100 to 115, with no model or test
+error. The whole ``ls_``
 list then ran in one build folder, and ``scripts/rtl_coverage.py --tests
 build/verifier2 --builds lb_lockstep_top`` gave 100% of the lines and
 branches of ``lb_lockstep_top`` (214 lines, 124 branches) and every

@@ -95,7 +95,7 @@ class lb_ls_ls4_queue_address extends lb_ls_fault_steps;
     req_t dropped[$];
     warm_up();
     while (!(vif.sys_req.valid && !vif.sys_rsp.ready &&
-             model.fifo.size() >= int'(cfg.queue_depth) - 2)) begin
+             model.fifo.size() >= int'(cfg.queue_depth) - 1)) begin
       after_edge();
     end
     first_error = NEVER;
@@ -134,6 +134,11 @@ class lb_ls_ls4_queue_address extends lb_ls_fault_steps;
     system.latency_max = 4;
     power_on(3);
     address_bits = $clog2(int'(cfg.queue_depth));
+
+    // A held write address bit can point past the last entry of a queue whose depth is not
+    // a power of two, where the specification leaves the outcome open
+    lb_ls_report::check((cfg.queue_depth & (cfg.queue_depth - 1)) == 0, now(),
+                        "the stuck address test needs a power-of-two queue depth");
     for (int unsigned b = 0; b < address_bits; b++) begin
       write_address(b);
       read_address(b);

@@ -35,6 +35,7 @@ class lb_ls_meet_reset extends lb_ls_fault_steps;
 
   // A response in the response register in cycle s goes to both cores, one in s + 1 for a
   // request accepted up to s is discarded. The request accepted in s is handed over.
+  // Interrupts are off, so that the core requests in every cycle.
   task response_and_reset();
     longint unsigned s;
     longint unsigned e;
@@ -45,12 +46,18 @@ class lb_ls_meet_reset extends lb_ls_fault_steps;
     bit accepted;
     bit handed;
     req_t request;
-    system.ready_pct   = 100;
+    system.ready_pct = 100;
     system.latency_min = 6;
     system.latency_max = 6;
+    system.irq_pct = 0;
     wait_cycles($urandom_range(30, 60));
-    while (!(system.pending.size() > 0 && system.pending[0].due >= now() + 4)) after_edge();
-    s = system.pending[0].due + 1;
+    s = NEVER;
+    while (s == NEVER) begin
+      after_edge();
+      foreach (system.pending[i]) begin
+        if (s == NEVER && system.pending[i].due >= now() + 4) s = system.pending[i].due + 1;
+      end
+    end
     first_error = NEVER;
     delivered_main = 1'b0;
     delivered_chk = 1'b0;
@@ -62,17 +69,17 @@ class lb_ls_meet_reset extends lb_ls_fault_steps;
       core_reset(2 * delay + 2, e, s - 2);
       begin
         at_cycle(s);
-        @(negedge vif.clk);
-        delivered_main = vif.main_rsp.rvalid;
-        accepted = vif.main_req.valid && vif.main_rsp.ready;
-        request = vif.main_req;
-        next_given = vif.sys_rsp.rvalid;
-        after_edge();
-        @(negedge vif.clk);
-        next_discarded = !vif.main_rsp.rvalid;
-        at_cycle(s + delay);
-        @(negedge vif.clk);
-        delivered_chk = vif.chk_rsp.rvalid;
+        for (int k = 0; k <= delay; k++) begin
+          @(negedge vif.clk);
+          if (k == 0) begin
+            delivered_main = vif.main_rsp.rvalid;
+            accepted = vif.main_req.valid && vif.main_rsp.ready;
+            request = vif.main_req;
+            next_given = vif.sys_rsp.rvalid;
+          end
+          if (k == 1) next_discarded = !vif.main_rsp.rvalid;
+          if (k == delay) delivered_chk = vif.chk_rsp.rvalid;
+        end
       end
       begin
         at_cycle(s + 1);
@@ -96,9 +103,10 @@ class lb_ls_meet_reset extends lb_ls_fault_steps;
     if (delivered_main && delivered_chk) mark(MARK_MEET_RESPONSE_RESET);
     if (accepted && handed) mark(MARK_MEET_ACCEPT_RESET);
     wait_running();
-    system.ready_pct   = 80;
+    system.ready_pct = 80;
     system.latency_min = 1;
     system.latency_max = 4;
+    system.irq_pct = 1;
   endtask
 
   // A sys_side parity error in cycle b: still contained after the walk, which runs and
