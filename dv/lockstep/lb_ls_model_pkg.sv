@@ -60,7 +60,6 @@ package lb_ls_model_pkg;
 
     // Resets and the controller
     bit                      in_reset;
-    longint unsigned         release_cycle;
     bit                      sync_first;
     bit                      seen;
     bit                      seen_last;
@@ -375,7 +374,6 @@ package lb_ls_model_pkg;
       end
       if (in_reset) begin
         in_reset = 1'b0;
-        release_cycle = x;
         low_start = x;
         last_low = x;
         walk_start = NEVER;
