@@ -663,18 +663,18 @@ assertion and its own checks are still made. An ``%Error`` line still fails
 the test.
 
 The eight tests also ran on seeds 1 to 6 on the builds with N = 1 and with
-the smallest queue (Q = 6), with no error. The one exception is
+the smallest queue (Q = 6), and on seeds 1 to 3 on the builds with N = 4 and
+with 8-bit and 32-bit groups, with no error. The one exception is
 ``ls4_queue_address`` on Q = 6, which fails its own check that the queue depth
 is a power of two, because a held write address bit can then point past the
 last entry. Its other checks passed on that build.
 
 On the default build they also ran on seeds 100 to 115, with no model or test
-error. The whole ``ls_``
-list then ran in one build folder, and ``scripts/rtl_coverage.py --tests
-build/verifier2 --builds lb_lockstep_top`` gave 100% of the lines and
-branches of ``lb_lockstep_top`` (214 lines, 124 branches) and every
-``cp_ls_`` point hit at least once (37 points). That run had no data from
-``ls_fv_twins``, which was not in the list when it started.
+error. The whole ``ls_`` list (31 tests) then ran in one build folder, where
+every test passed but the known issue ``ls_fault_hooks``, and
+``scripts/rtl_coverage.py --tests build/verifier2 --builds lb_lockstep_top``
+passed with 100% of the lines and branches of ``lb_lockstep_top`` (214 lines,
+124 branches) and every ``cp_ls_`` point hit at least once (37 points).
 
 Note that a ``sys_side`` parity error is seen in one cycle only, because the
 specification has the parity taken afresh from the register at the end of
