@@ -610,12 +610,18 @@ package lb_ls_env_pkg;
       sys_check.unstable_cycle = now();
     endtask
 
+    // The parity of sys_side is taken afresh from the register at the end of the cycle of
+    // its error, so the model sees the error in that one cycle only.
     task upset_side(int unsigned bit_index);
       internal_faults = 1'b1;
       if (trace) $display("cycle %0d: upset_side bit_index %0d", now(), bit_index);
       fault.flip_side(bit_index);
-      model.side_q[bit_index] = !model.side_q[bit_index];
-      model.side_parity_bad   = 1'b1;
+      #1;
+      model.side_q = vif.sys_side;
+      model.side_parity_bad = 1'b1;
+      @(posedge vif.clk);
+      model.side_parity_bad = 1'b0;
+      #1;
     endtask
 
     // The stored entry at a position behind the head of the queue, at storage index

@@ -84,8 +84,8 @@ class lb_ls_fault_hooks extends lb_ls_env;
     upset_side($urandom_range(0, SIDE_W - 1));
     expect_error(c + 1, "sys_side register");
 
-    // The register is left as it is, so its check fails again in every cycle and the
-    // sticky bit cannot be cleared. Only the block reset reloads it.
+    // The register is left as it is, but its error is seen once, so a write of 1 clears
+    // QUEUE_ERROR for good
     wait_cycles(20);
     apb_write(ADDR_STATUS, 32'h2, slverr);
     apb_read(ADDR_STATUS, data);
