@@ -239,15 +239,16 @@ The test command is `make test`. It runs every test of `dv/tests.list` (unit
 testbenches, the CUT model self-test, the top-level tests of both logic BIST
 builds, the same PMU, reset and JTAG tests with the synchronizer model on, the
 X check in four-state simulation, the netlist checks, the fault grader's check,
-the constant check, and the memory BIST's top-level tests, analysis unit test
-and proof twins) in parallel and ends with a line
+the constant check, the memory BIST's top-level tests, analysis unit test
+and proof twins, and the lockstep comparator's top-level tests on six
+configurations, queue unit test and proof twins) in parallel and ends with a line
 `N passed, N failed`. A test passes when it exits with status zero and prints a
 `PASS` line. A missing file, a crash or a time-out is a failure.
 
 | target | action |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on each shipped build (`lb_field`, `lb_mfg`, `lb_mbist_top`), with the waivers and their reasons in `rtl/lb_lint.vlt` |
-| `make elab` | Yosys (`read_slang`) elaborates each build, and `scripts/check_elab.py` fails on a latch outside `lb_clk_gate` (the memory BIST has none), a combinational loop, an undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on each shipped build (`lb_field`, `lb_mfg`, `lb_mbist_top`, `lb_lockstep_top`), with the waivers and their reasons in `rtl/lb_lint.vlt` |
+| `make elab` | Yosys (`read_slang`) elaborates each build, and `scripts/check_elab.py` fails on a latch outside `lb_clk_gate` (the memory BIST and the lockstep comparator have none), a combinational loop, an undriven or multiply driven net |
 | `make test` | builds each testbench once, with line, branch and cover-point coverage of `rtl/`, and runs the tests of `dv/tests.list` |
 | `make coverage` | after `make test`, merges the coverage data of every test with `verilator_coverage`, fails below 90% of the `rtl/` lines or branches of a build, and fails on a `cp_` cover point that was never hit (exclusions and their reasons in `dv/coverage_waivers`) |
 | `make formal` | the SymbiYosys proofs of `dv/formal`, one line each with full or bounded and its depth |
@@ -262,7 +263,7 @@ and proof twins) in parallel and ends with a line
 | `make toggles` | mean CUT toggles per shift cycle with holding off and on |
 | `make synth` | ASAP7 synthesis of each build in the OpenROAD flow (`build/synth/<build>`) and its timing before placement at 600 MHz |
 | `make pnr` | layout of each build whole in the OpenROAD flow (`build/pnr/<build>`), checked by `syn/pnr_report.tcl`, with `NUM_CORES` defaulting to `nproc` |
-| `make gls` | gate-level tests of the synthesized builds (after `make synth`). `gls-field`: a POST of `lb_field` against the reference model in Verilator, and a reset from X in Icarus. `gls-mbist`: a POST of `lb_mbist_top` with a repairable fault map and then functional traffic in Verilator, and a reset from X in Icarus |
+| `make gls` | gate-level tests of the synthesized builds (after `make synth`). `gls-field`: a POST of `lb_field` against the reference model in Verilator, and a reset from X in Icarus. `gls-mbist`: a POST of `lb_mbist_top` with a repairable fault map and then functional traffic in Verilator, and a reset from X in Icarus. `gls-lockstep`: the self-test, traffic and a mismatch with its containment on `lb_lockstep_top` in Verilator, and a reset from X in Icarus |
 | `make format-check` | fails if an `rtl/*.sv` file differs from `verible-verilog-format` output |
 
 A subset of the tests can be run with `make test TESTS="occ stim"`. The number
