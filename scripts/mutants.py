@@ -568,13 +568,16 @@ def run(root, jobs, ids, keep):
     # that the compilers of the first leave idle.
     workers = max(1, jobs)
 
+    # A mutant run needs only the verdict, so the base and every mutant build without
+    # coverage instrumentation
     # Every catching test must pass on the unmutated tree first
     needed = sorted({row.test for row in rows if row.test in tests and row.id not in notes})
     base = out / "base"
     baseline = {}
     copy_tree(root, base)
     if needed:
-        runner = run_tests.Runner(base, base / "build" / "tests", jobs, python, cache)
+        runner = run_tests.Runner(base, base / "build" / "tests", jobs, python, cache,
+                                  coverage=False)
         for result in runner.run_all([tests[name] for name in needed], lambda result: None):
             baseline[result.name] = result.status
             print(f"base     {result.name:<16} {result.status} ({result.seconds:.0f} s)",
@@ -606,7 +609,7 @@ def run(root, jobs, ids, keep):
                 shutil.rmtree(tree, ignore_errors=True)
             return row, status, reason
         runner = run_tests.Runner(tree, tree / "build" / "tests", run_tests.BUILD_JOBS, python,
-                                  cache)
+                                  cache, coverage=False)
         result = runner.run(tests[row.test])
         log = out / f"{row.id}.log"
         shutil.copyfile(result.log, log)

@@ -30,8 +30,8 @@ VERILATOR_FLAGS = [
     "--x-assign", "fast",
     "--x-initial", "unique",
     "-CFLAGS", "-O2",
-    "--coverage-line", "--coverage-expr", "--coverage-user", "dv/coverage.vlt",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-expr", "--coverage-user", "dv/coverage.vlt"]
 
 # Every test runs in its own build folder and leaves its coverage data there. The run
 # scripts that change to the repository root pass the plusarg on to their simulation. A
@@ -144,8 +144,9 @@ def read_filelist(path, root, seen=None):
 
 
 class Runner:
-    def __init__(self, root, build, jobs, python=None, cache=None):
+    def __init__(self, root, build, jobs, python=None, cache=None, coverage=True):
         self.root = Path(root).resolve()
+        self.coverage = coverage
         self.build = Path(build).resolve()
         self.cache = Path(cache) if cache else self.build.parent / "ccache"
         self.jobs = jobs
@@ -161,6 +162,8 @@ class Runner:
         env["LB_ROOT"] = str(self.root)
         env["LB_BUILD_DIR"] = str(test_build)
         env["LB_JOBS"] = str(BUILD_JOBS)
+        if not self.coverage:
+            env["LB_NO_COVERAGE"] = "1"
         if self.python:
             env["PYTHON"] = str(self.python)
         if shutil.which("ccache") and "OBJCACHE" not in env:
@@ -173,7 +176,9 @@ class Runner:
     def verilator_build(self, test):
         """Build a Verilator top once, however many tests share it."""
         top, lists = test.target[0], test.target[1:]
-        key = hashlib.sha1(" ".join(test.target).encode()).hexdigest()[:8]
+        flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if self.coverage else [])
+        label = " ".join(test.target) + ("" if self.coverage else " no-coverage")
+        key = hashlib.sha1(label.encode()).hexdigest()[:8]
         with self.lock:
             build_lock = self.build_locks.setdefault(key, threading.Lock())
         with build_lock:
@@ -182,7 +187,7 @@ class Runner:
             out = self.build / f"{top}-{key}"
             out.mkdir(parents=True, exist_ok=True)
             missing = []
-            command = ["verilator", *VERILATOR_FLAGS, "-j", str(BUILD_JOBS),
+            command = ["verilator", *flags, "-j", str(BUILD_JOBS),
                        "--top-module", top, "-Mdir", str(out / "obj"), "-o", top]
             for name in lists:
                 path = self.root / name
@@ -214,7 +219,7 @@ class Runner:
             script = self.root / test.target[0]
             if not script.is_file():
                 return None, f"missing {test.target[0]}"
-            return ["bash", str(script), *test.args, coverage_arg(test_build)], ""
+            return ["bash", str(script), *test.args, *self.coverage_args(test_build)], ""
         if test.kind == "py":
             script = self.root / test.target[0]
             if not script.is_file():
@@ -225,7 +230,10 @@ class Runner:
         binary, reason = self.verilator_build(test)
         if binary is None:
             return None, reason
-        return [str(binary), *test.args, coverage_arg(test_build)], ""
+        return [str(binary), *test.args, *self.coverage_args(test_build)], ""
+
+    def coverage_args(self, test_build):
+        return [coverage_arg(test_build)] if self.coverage else []
 
     def run(self, test):
         try:

@@ -22,11 +22,15 @@ if command -v ccache >/dev/null; then
   export OBJCACHE=${OBJCACHE:-ccache}
   export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
 fi
+
+coverage=(--coverage-line --coverage-expr --coverage-user dv/coverage.vlt)
+[[ -z "${LB_NO_COVERAGE:-}" ]] || coverage=()
+
 # Verilator reads the sources by their paths from the repository root, so that the C++
 # it generates is the same in every copy of the tree and ccache can reuse it.
 (cd "$root" && timeout 600 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
   -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-  --coverage-line --coverage-expr --coverage-user dv/coverage.vlt \
+  "${coverage[@]}" \
   -Mdir "$build/obj" --top-module lb_acc_tb \
   rtl/lb_pkg.sv rtl/lb_const_pkg.sv rtl/lb_acc.sv \
   dv/unit/lb_reg_model_pkg.sv dv/unit/acc/lb_acc_bench.sv dv/unit/acc/lb_acc_tb.sv \

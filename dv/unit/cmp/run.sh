@@ -25,9 +25,13 @@ if command -v ccache >/dev/null; then
   export OBJCACHE=${OBJCACHE:-ccache}
   export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
 fi
+
+coverage=(--coverage-line --coverage-expr --coverage-user "$root/dv/coverage.vlt")
+[[ -z "${LB_NO_COVERAGE:-}" ]] || coverage=()
+
 timeout 120 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
   -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-  --coverage-line --coverage-expr --coverage-user "$root/dv/coverage.vlt" \
+  "${coverage[@]}" \
   -Mdir "$build/obj" -I"$unit" "-D$define" --top-module lb_cmp_tb \
   "${rtl[@]}" "$unit/lb_cmp_flat.sv" "$unit/lb_cmp_tb.sv" >"$build/verilator_build.log" 2>&1 \
   || fail "Verilator build failed, see $build/verilator_build.log"

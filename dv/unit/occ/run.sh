@@ -13,11 +13,14 @@ if command -v ccache >/dev/null; then
   export CCACHE_DIR="${CCACHE_DIR:-${build}/ccache}"
 fi
 
+coverage=(--coverage-line --coverage-expr --coverage-user dv/coverage.vlt)
+[[ -z "${LB_NO_COVERAGE:-}" ]] || coverage=()
+
 # Verilator reads the sources by their paths from the repository root, so that the C++
 # it generates is the same in every copy of the tree and ccache can reuse it.
 if ! (cd "${root}" && verilator --binary --timing --assert -Wall -Wno-fatal -O2 -j 2 \
   --top-module lb_tb_occ --Mdir "${build}/obj" -o lb_tb_occ \
-  --coverage-line --coverage-expr --coverage-user dv/coverage.vlt \
+  "${coverage[@]}" \
   rtl/lb_pkg.sv \
   rtl/lb_occ.sv \
   dv/unit/occ/lb_tb_occ_model_pkg.sv \

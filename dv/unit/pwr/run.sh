@@ -9,11 +9,15 @@ seeds="${SEEDS:-1 2 3}"
 mkdir -p "$build" "$out"
 
 result=PASS
+
+coverage=(--coverage-line --coverage-expr --coverage-user dv/coverage.vlt)
+[[ -z "${LB_NO_COVERAGE:-}" ]] || coverage=()
+
 # Verilator reads the sources by their paths from the repository root, so that the C++
 # it generates is the same in every copy of the tree and ccache can reuse it.
 if ! (cd "$root" && verilator --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
   --top-module lb_pwr_tb -Mdir "$build/obj" -o lb_pwr_tb \
-  -CFLAGS -O1 --coverage-line --coverage-expr --coverage-user dv/coverage.vlt \
+  -CFLAGS -O1 "${coverage[@]}" \
   rtl/lb_pkg.sv \
   rtl/lb_sync.sv \
   rtl/lb_pwr.sv \

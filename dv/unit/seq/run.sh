@@ -14,12 +14,15 @@ fail() {
 
 command -v verilator >/dev/null || fail "verilator not found"
 
+coverage=(--coverage-line --coverage-expr --coverage-user dv/coverage.vlt)
+[[ -z "${LB_NO_COVERAGE:-}" ]] || coverage=()
+
 # The project waivers cover the shared packages and the assertion resets
 # Verilator reads the sources by their paths from the repository root, so that the C++
 # it generates is the same in every copy of the tree and ccache can reuse it.
 (cd "$root" && verilator --binary --timing --assert -Wall --timescale 1ns/1ps \
   -j 2 --build-jobs 2 -Mdir "$build/obj" --top-module tb_lb_seq -o sim \
-  --coverage-line --coverage-expr --coverage-user dv/coverage.vlt \
+  "${coverage[@]}" \
   -Irtl \
   rtl/lb_lint.vlt \
   rtl/lb_pkg.sv \

@@ -7,11 +7,14 @@ root="$(cd "${here}/../../.." && pwd)"
 build="${LB_BUILD_DIR:-${root}/build/stim}"
 mkdir -p "${build}"
 
+coverage=(--coverage-line --coverage-expr --coverage-user dv/coverage.vlt)
+[[ -z "${LB_NO_COVERAGE:-}" ]] || coverage=()
+
 # Verilator reads the sources by their paths from the repository root, so that the C++
 # it generates is the same in every copy of the tree and ccache can reuse it.
 if ! (cd "${root}" && verilator --binary --timing --assert -j 2 \
   --top-module lb_tb_stim --Mdir "${build}/obj" -o lb_tb_stim \
-  --coverage-line --coverage-expr --coverage-user dv/coverage.vlt \
+  "${coverage[@]}" \
   rtl/lb_pkg.sv \
   rtl/lb_const_pkg.sv \
   rtl/lb_prpg.sv \

@@ -14,12 +14,15 @@ if command -v ccache >/dev/null; then
   export CCACHE_DIR="${CCACHE_DIR:-${build}/ccache}"
 fi
 
+coverage=(--coverage-line --coverage-expr --coverage-user dv/coverage.vlt)
+[[ -z "${LB_NO_COVERAGE:-}" ]] || coverage=()
+
 # tap and tap_meta share one build, which Verilator skips when no input has changed. It
 # reads the sources by their paths from the repository root, so that the C++ it generates
 # is the same in every copy of the tree and ccache can reuse it.
 if ! (cd "${root}" && flock "${build}.lock" timeout 900 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
   -CFLAGS -O1 --timescale 1ns/1ps --top-module lb_tap_tb --Mdir "${build}/obj" -o lb_tap_tb \
-  --coverage-line --coverage-expr --coverage-user dv/coverage.vlt \
+  "${coverage[@]}" \
   rtl/lb_pkg.sv \
   rtl/lb_sync.sv \
   rtl/lb_rst_sync.sv \

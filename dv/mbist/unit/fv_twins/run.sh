@@ -12,10 +12,13 @@ if command -v ccache >/dev/null; then
   export CCACHE_DIR="${CCACHE_DIR:-${build}/ccache}"
 fi
 
+coverage=(--coverage-line --coverage-expr --coverage-user "${root}/dv/coverage.vlt")
+[[ -z "${LB_NO_COVERAGE:-}" ]] || coverage=()
+
 # The harnesses bring their own RAM wrapper, in place of the one in rtl/
 if ! verilator --binary --timing --assert -Wall -Wno-fatal -O2 -j 2 \
   --top-module lb_tb_fv_twins --Mdir "${build}/obj" -o lb_tb_fv_twins \
-  --coverage-line --coverage-expr --coverage-user "${root}/dv/coverage.vlt" \
+  "${coverage[@]}" \
   "${root}/rtl/lb_mbist_pkg.sv" \
   "${root}/rtl/lb_sync.sv" \
   "${root}/rtl/lb_mbist_bira_sub.sv" \
