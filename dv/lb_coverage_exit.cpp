@@ -2,7 +2,9 @@
 //
 // The testbenches end with exit() to return their status, which skips the write at the
 // end of Verilator's main. We write the data from an exit handler instead. After a
-// normal end the context is gone and main has written it already.
+// normal end the context is gone and main has written it already. A build without
+// coverage (a mutant run) links no coverage library, so the handler is left out there.
+#if VM_COVERAGE
 #include "verilated.h"
 #include "verilated_cov.h"
 
@@ -19,3 +21,5 @@ void write_coverage() {
 const int registered = std::atexit(write_coverage);
 
 }  // namespace
+
+#endif

@@ -16,8 +16,7 @@ esac
 build=$root/build/mfg/$variant
 mkdir -p "$build"
 
-coverage=(--coverage-line --coverage-expr --coverage-user dv/coverage.vlt
-  "$root/dv/lb_coverage_exit.cpp")
+coverage=(--coverage-line --coverage-expr --coverage-user dv/coverage.vlt)
 [[ -z "${LB_NO_COVERAGE:-}" ]] || coverage=()
 
 # As in dv/tb/run.sh, the test program coroutine builds at -O0 without the precompiled
@@ -29,7 +28,7 @@ opt="'VK_PCH_I_FAST=-include \$(VK_PCH_H)\$(if ${big},,.fast)' 'OPT_FAST=\$(if $
   start=$(date +%s)
   verilator --binary --timing --assert -j "${LB_JOBS:-2}" --no-sched-zero-delay \
     --output-split 20000 --output-split-cfuncs 20000 --output-groups 0 -MAKEFLAGS "${opt}" \
-    "${coverage[@]}" \
+    "${coverage[@]}" "$root/dv/lb_coverage_exit.cpp" \
     -Wno-fatal -Wno-lint -Wno-style \
     --timescale 1ns/10ps --top-module lb_mfg_tb_top \
     -Mdir "$build" -o lb_mfg_tb \

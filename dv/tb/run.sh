@@ -20,8 +20,7 @@ esac
 build=${LB_TB_BUILD:-$root/build/tb}/$variant
 mkdir -p "$build"
 
-coverage=(--coverage-line --coverage-expr --coverage-user dv/coverage.vlt
-  "$root/dv/lb_coverage_exit.cpp")
+coverage=(--coverage-line --coverage-expr --coverage-user dv/coverage.vlt)
 [[ -z "${LB_NO_COVERAGE:-}" ]] || coverage=()
 
 # The test program is one coroutine of over 10 MB of C++, which output splitting cannot
@@ -37,7 +36,7 @@ opt="'VK_PCH_I_FAST=-include \$(VK_PCH_H)\$(if ${big},,.fast)' 'OPT_FAST=\$(if $
   start=$(date +%s)
   verilator --binary --timing --assert -j "${LB_JOBS:-2}" --no-sched-zero-delay \
     --output-split 20000 --output-split-cfuncs 20000 --output-groups 0 -MAKEFLAGS "${opt}" \
-    "${coverage[@]}" \
+    "${coverage[@]}" "$root/dv/lb_coverage_exit.cpp" \
     -Wno-fatal -Wno-lint -Wno-style \
     --timescale 1ns/10ps --top-module lb_tb_top \
     -Mdir "$build" -o lb_tb \
