@@ -1695,26 +1695,27 @@ test tasks in a class, because Verilator 5.052 keeps a module task out of line
 (``-fno-inline-funcs``) only when it touches no module variable.
 
 A mutant run needs only the verdict of its test, so ``make mutants`` builds
-every catching test without coverage instrumentation. The runner leaves out
-the ``--coverage-*`` options of the testbenches that it verilates itself and
-sets ``LB_NO_COVERAGE=1`` for the run scripts, which then leave them out too.
-``make test`` and ``make coverage`` build with coverage as before. The memory
-BIST's analysis unit testbench (``mb_bira``, 11 mutant rows) gives the largest
-gain, because coverage more than doubles its C++ (66 MB in 117 files against
-31 MB in 50). A lower C++ optimization was tried as well and dropped. At
-``-O0`` the build of ``mb_bira`` took 110 s of CPU instead of 212 s, but its
-simulation had used 61 s of CPU (18 s at ``-Os``) when it was stopped after
-120 s of wall clock, against the test's limit of 60 s. Note that the simulation at the
-usual ``-Os`` took 47 s of wall clock at that load, close to the limit. ccache served 30 of the 62 compiles of the three-row run in the table.
-Verilator compiles ``mb_bira`` and the runner's testbenches in two groups of
-files, so a mutant recompiles every group that includes a changed file. The
-run scripts of ``mb_bira``, ``cmp`` and the ``fv_twins`` and ``queue`` units
-pass absolute source paths, which Verilator writes into the C++ (14 of the 50
-files of ``mb_bira``), so those files never share a ccache entry between
-copies of the tree, whatever ``CCACHE_BASEDIR`` says. We left them as they
-are. The builds were made one compiler each (``-j 1``) on the shared 8-core machine
-at a load average of 18 to 28, one after the other within 25 minutes, so the
-figures of a pair are comparable.
+every catching test without coverage instrumentation. The runner leaves out the
+``--coverage-*`` options of the testbenches that it verilates itself and sets
+``LB_NO_COVERAGE=1`` for the run scripts, which then leave them out too. ``make
+test`` and ``make coverage`` build with coverage as before. The memory BIST's
+analysis unit testbench (``mb_bira``, 11 mutant rows) gives the largest gain,
+because coverage more than doubles its C++ (66 MB in 117 files against 31 MB in
+50). A lower C++ optimization was tried as well and dropped. At ``-O0`` the
+build of ``mb_bira`` took 110 s of CPU instead of 212 s, but its simulation had
+used 61 s of CPU (18 s at ``-Os``) when it was stopped after 120 s of wall
+clock, against the test's limit of 60 s. Note that the simulation at the usual
+``-Os`` took 47 s of wall clock at that load, close to the limit. ccache served
+30 of the 62 compiles of the three-row run in the table. Verilator compiles
+``mb_bira`` and the runner's testbenches in two groups of files, so a mutant
+recompiles every group that includes a changed file. The run scripts of
+``mb_bira``, ``cmp`` and the ``fv_twins`` and ``queue`` units pass absolute
+source paths, which Verilator writes into the C++ (14 of the 50 files of
+``mb_bira``), so those files never share a ccache entry between copies of the
+tree, whatever ``CCACHE_BASEDIR`` says. We left them as they are. The builds
+were made one compiler each (``-j 1``) on the shared 8-core machine at a load
+average of 18 to 28, one after the other within 25 minutes, so the figures of a
+pair are comparable.
 
 .. list-table::
    :header-rows: 1
