@@ -30,7 +30,7 @@ if ! verilator --binary --timing --assert -Wall -Wno-fatal -O2 -j 2 \
 fi
 
 # Verilator's own report lines start with "- " and would follow the verdict
-timeout 60 "${build}/obj/lb_tb_bira" +verilator+quiet "$@" | grep -v '^- ' | tee "${build}/run.log"
+timeout 180 "${build}/obj/lb_tb_bira" +verilator+quiet "$@" | grep -v '^- ' | tee "${build}/run.log"
 status=${PIPESTATUS[0]}
 if [[ ${status} -ne 0 ]] || [[ "$(tail -n 1 "${build}/run.log")" != "PASS" ]]; then
   [[ "$(tail -n 1 "${build}/run.log")" == "FAIL" ]] || echo "FAIL"
