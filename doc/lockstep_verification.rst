@@ -676,3 +676,69 @@ passed with 100% of the lines and branches of ``lb_lockstep_top`` (214 lines,
 Note that a ``sys_side`` parity error is seen in one cycle only, because the
 specification has the parity taken afresh from the register at the end of
 that cycle. ``ls_ls4_register_upset`` checks exactly that and passes.
+
+Mutants
+-------
+
+The block's 30 deliberate test bugs were drawn with ``make mutants-draw`` on
+every lockstep unit file, 15 of them in control logic, and all five units
+joined ``make mutants``. Each row names the test that runs against it. The
+draw gave each unit's rows a default test (``ls_full_rate`` for the delay
+line, ``ls_mismatch`` for the compare, control and registers, ``ls_queue`` for
+the queue). Run alone with ``scripts/mutants.py run`` on the final RTL, 26
+rows were killed by their default test and four survived:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - row
+     - line
+     - outcome
+   * - m86
+     - ``selftest_pass_q <= 1'b0`` on a failing check
+     - survived ``ls_mismatch``, which never fails a self-test. Killed by
+       ``ls_selftest_fail``, which reads SELFTEST after each failing walk, and
+       the row now names that test.
+   * - m92
+     - the INJECT bit index taken from PWDATA
+     - survived ``ls_mismatch``, which injects nothing. Killed by
+       ``ls_inject``, which injects into the lowest and highest bit of every
+       group, and the row now names that test.
+   * - m88
+     - the default of the queue's head select
+     - proved equivalent by ``dv/eqy/lb_lockstep_queue_head.eqy`` (every
+       register matched, SAT in one step, 29 s). At the default depth of 8
+       the read index has 3 bits and the select matches every value.
+   * - m75
+     - the reset value of an entry's stale bit
+     - waived. A stale bit is read only when its entry is popped, and every
+       entry is written, which loads the bit, before its first pop. An eqy
+       proof with the stale bits unmatched was not decided in favour (PDR
+       reported the partitions not equivalent, and its trace was not read),
+       as expected where a proof may start with an unwritten entry at the
+       head. This is the block's one waiver.
+
+So the block has 28 rows killed, one proved equivalent and one waived. The
+queue rows take 5 to 10 minutes each on a loaded machine, almost all of it
+the build of ``ls_queue``'s five configurations.
+
+Known issues
+------------
+
+* ``lockstep_order_pair`` is bounded at depth 25 (about 10 cycles of traffic
+  and no core reset), and ``lockstep_credit`` runs at N = 1, because PDR did
+  not close the pair proof in 400 s nor the credit proof at N = 2 in 600 s.
+  The proofs hold APB idle and plant no upset, so injection, the status clears
+  and the parity and pointer paths are checked by simulation only.
+* One mutant (m75) is waived, as given in section Mutants.
+* The forced address test ``ls_ls4_queue_address`` needs a queue depth that is
+  a power of two, so it runs on the default build only.
+* The exact release cycles do not hold under the synchronizer's metastability
+  model (``+lb_sync_random``), which no lockstep test runs.
+* The gate-level tests run on the netlist before placement in zero delay and
+  cover one configuration, without a core reset in the Verilator test and
+  without parity, protocol and self-test errors.
+* A ``sys_side`` parity error is seen in one cycle only, because the
+  specification has the parity taken afresh from the register, which then
+  holds the flipped value until it is loaded again.
