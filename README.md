@@ -334,11 +334,22 @@ candidates that were measured.
 | `rtl/` line and branch coverage, `lb_mbist_top` | 100% of lines (559 of 559), 100% of branches (358 of 358), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
 | cover points of the memory BIST test plan | 44 of 44 hit | every one | `make coverage` |
 | memory BIST formal proofs | remap and functional port full (PDR); analysis covers its fails bounded at depth 32; run length bounded at depth 58 (fixed program) and 36 (free program) | every proof decided and passing | `make formal` |
-| memory BIST deliberate test bugs (mutants) | 30 drawn for the block, all joined. The 19 rows of the other units in the last `.ci/run`: 14 killed, 3 proved equivalent by eqy (m39, m45, m63), 2 waived (m61, m62). The 11 analysis unit rows, run alone with `scripts/mutants.py run`: m37, m43, m44 and m47 killed, m64 proved equivalent by eqy before the unit joined, m48 stopped at the time limit, and m51, m54, m55, m58 and m60 not run (known issue) | at most 2 waived | `make mutants` |
+| memory BIST deliberate test bugs (mutants) | 30 drawn for the block, all joined: 24 killed, 4 proved equivalent by eqy (m39, m45, m63, m64), 2 waived (m61, m62). The 11 analysis unit rows were run with `scripts/mutants.py run` (10 killed, m64 proved equivalent in 2,491 s on the loaded machine), the others in the last `.ci/run` of the block | at most 2 waived | `make mutants` |
 | `lb_mbist_top` synthesis on ASAP7, 600 MHz, before placement | 23,733 cells (three macros included), 7,066 µm² (3,772 of them macros), worst setup slack +440 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mbist_top` layout, slow and fast corners | not finished: the third attempt was in detailed routing when this was written, after the second attempt stalled in hold repair at −274 ps after clock tree synthesis (setup met there). Placement of the three macros and the cells, and setup after clock tree synthesis, are clean | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_mbist_top`, POST with a repairable fault map, then functional traffic | repaired and verified (memory 1: spare row 0 for row 40, spare IO 0 for column 5), 26,562 cycles as the formula gives, 7,197 writes and 4,762 reads all correct | correct | `make gls` |
 | synthesized `lb_mbist_top` started from X (Icarus) | every control output known from the reset on (1,005 cycles) | known | `make gls` |
+| lockstep release latency and throughput, default configuration | every request released N + 3 = 5 cycles after its acceptance with an empty queue, one request a cycle sustained with a ready system, also at N = 1 and N = 4, 8- and 32-bit groups and the smallest queue (Q = 6) | exactly | `make test TESTS="ls_full_rate ls_n1_full_rate ls_n4_full_rate ls_g8_full_rate ls_g32_full_rate ls_q6_full_rate"` |
+| lockstep self-test length | `main_rst_n` high W + 5 = 83 cycles after the fall of a core reset request and N + W + 5 = 85 cycles after the release of `rst_n`, a one-cycle request as the specification's start rule gives | exactly | `make test TESTS="ls_selftest_length ls_ls2_selftest_start"` |
+| lockstep error bound and containment | a mismatch of main cycle t on the error pair in cycle t + N + 3 in every group, from either core, with no mismatching request ever handed to the system, on every configuration built | within N + 3 cycles | `make test TESTS="ls_mismatch ls_fault_inject ls_inject"` |
+| `rtl/` line and branch coverage, `lb_lockstep_top` | COVERAGE_LS | 90% each | `make coverage` |
+| cover points of the lockstep test plan | 37 of 37 hit | every one | `make coverage` |
+| lockstep formal proofs | release only after the checker's equal request, in-order release of a chosen request, credit and open counts within Q and `max_outstanding`, error pair in cycle t + N + 3 and rails complementary, cores released only after a passed walk: full (PDR). No overtaking of a pair of requests: bounded at depth 25. Each with its concurrent twin (`ls_fv_twins`) | every proof decided and passing | `make formal` |
+| lockstep deliberate test bugs (mutants) | 30 drawn, all joined: 28 killed, 1 proved equivalent by eqy (m88), 1 waived (m75) | at most 2 waived | `make mutants` |
+| `lb_lockstep_top` synthesis on ASAP7, 600 MHz, before placement | 6,494 cells (1,568 flops), 1,057.5 µm², worst setup slack +321.9 ps at the slow corner | no negative slack | `make synth` |
+| `lb_lockstep_top` layout, slow and fast corners | PNR_LS | every net routed, no DRC violation, no negative slack | `make pnr` |
+| synthesized `lb_lockstep_top`, self-test, traffic and a mismatch (Verilator) | `main_rst_n` at r + 85, 400 full-rate requests each handed over in 5 cycles, a mismatch on the pair in t + 5 with the 4 requests from it on dropped, STATUS, SYNDROME and COUNT as specified (3,867 cycles, 27,590 checks) | correct | `make gls` |
+| synthesized `lb_lockstep_top` started from X (Icarus) | every control output known from the reset on (3,003 cycles, 2 core releases) | known | `make gls` |
 | `.ci/run` from a fresh clone with an empty HOME | 2,892 s on 8 cores shared with a layout run: 125 passed, 1 failed (test 1,268 s, formal 486 s, mutants 1,097 s). The one failure was the surviving mutant m62, waived afterwards with its reason; the run was not repeated. Not measured on two cores | well inside two hours on two cores, aim half an hour | `.ci/run` |
 
 ## Known issues
