@@ -399,15 +399,28 @@ split of the undetected faults.
 - Two logic BIST mutants are waived (m05 and m19), each equivalent only inside
   `lb_core`. A miter of two copies of `lb_core` proved m19 in the field build
   only and did not decide m05.
+- The lockstep comparator's pair proof (`lockstep_order_pair`) is bounded at
+  depth 25, about 10 cycles of traffic without a core reset, and its credit
+  proof runs at N = 1, because PDR closed neither within 400 and 600 s. The
+  proofs keep APB idle and plant no upset, so injection, the status clears and
+  the parity and pointer paths are checked by simulation only.
+- One lockstep mutant is waived (m75, the reset value of a queue entry's stale
+  bit, which is read only after the entry was written). An eqy proof with the
+  stale bits unmatched did not succeed.
+- The lockstep test of a held queue address bit (`ls_ls4_queue_address`) needs
+  a queue depth that is a power of two, so it runs on the default build only,
+  and no lockstep test runs with the synchronizer's metastability model, under
+  which the exact release cycles do not hold.
+- After a parity error of the lockstep block's `sys_side` register, the
+  register keeps the flipped value until it is loaded again, which happens
+  only after the next core reset clears containment. The error pair and
+  QUEUE_ERROR report it, as the specification says.
+- The lockstep gate-level tests run on the netlist before placement in zero
+  delay, in the default configuration, without a core reset in the Verilator
+  test and without parity, protocol or self-test errors.
 - The gate-level POSTs in Verilator use behavioural models of the ASAP7 flops
   and latch, because Verilator runs the library's UDP models with a race
   between flops. The Icarus reset tests use the library's own models.
-- The memory BIST's analysis unit mutants (11 rows of `mbist_bira`) have
-  joined `make mutants`, but only m37, m43, m44 and m47 were run to a kill so
-  far. m48 reached the time limit of `mb_bira` before its build had finished
-  on the shared machine, m51, m54, m55, m58 and m60 were not run, and the eqy
-  proof of m64 was not run again since the unit joined. m61 and m62 are the
-  block's two waivers (see the memory BIST verification document).
 - The layout of `lb_mbist_top` (`make pnr`) is not finished. The first attempt was stopped at clock tree synthesis for a reset fanout fix, the second stalled in hold repair at −274 ps on input paths with zero minimum delay, and the third, with input minimum delays that credit part of the neighbours' clock insertion delay, was still routing.
 - The memory BIST's analysis and run-length proofs are bounded (depths 32,
   58 and 36), and the run-length proof with a fixed program completes only
