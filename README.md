@@ -412,8 +412,9 @@ split of the undetected faults.
   and no lockstep test runs with the synchronizer's metastability model, under
   which the exact release cycles do not hold.
 - After a parity error of the lockstep block's `sys_side` register, the
-  register keeps the flipped value until it is loaded again, which happens
-  only after the next core reset clears containment. The error pair and
+  register keeps the flipped value until the self-test after the next core
+  reset clears containment and the register is loaded again, or until
+  `rst_n`. The error pair and
   QUEUE_ERROR report it, as the specification says.
 - The lockstep gate-level tests run on the netlist before placement in zero
   delay, in the default configuration, without a core reset in the Verilator
