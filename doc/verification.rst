@@ -1792,7 +1792,35 @@ Measured figures
      - 0.39 (POST weights), 0.47 (uniform)
      -
      - ``make toggles``
-   * - stuck-at test coverage, 4,096 POST patterns
+   * - stuck-at test coverage, 4,096 POST patterns, shipped program
+     - 95.12% (334,057 of 351,184)
+     - 95%
+     - ``make faults-full``
+   * - stuck-at fault coverage, same patterns, every fault
+     - 90.90% (334,057 of 367,498)
+     -
+     - ``make faults-full``
+   * - transition test coverage, same patterns, every consecutive pulse pair
+     - 71.21% (291,396 of 409,201)
+     - 85%
+     - ``make faults-full``
+   * - transition fault coverage, same patterns, every fault
+     - 57.80% (291,396 of 504,184)
+     -
+     - ``make faults-full``
+   * - stuck-at test coverage, 4,096 uniform patterns without holding, shipped program
+     - FF_UNI_TC
+     -
+     - ``make faults-full``
+   * - weighted over uniform stuck-at, shipped program, test coverage
+     - FF_GAIN
+     - at least 5 points
+     - ``make faults-full``
+   * - stuck-at cost of holding at d = 13, shipped program, test coverage
+     - FF_HOLD
+     - at most 2 points
+     - ``make faults-full``
+   * - stuck-at test coverage, 4,096 POST patterns, former stitching
      - 92.33% (322,657 of 349,453)
      - 95%
      - ``make faults-full``
@@ -1894,8 +1922,8 @@ of this tree on the logs of the candidates of section POST program
 (``dv/fault/run.sh weighted``, ``uniform`` and ``hold`` with ``KEEP_LOGS=1``).
 At density 12 an earlier grade of the same program gave the same detected
 counts, but left more transition faults unproven (1,743, so 68.96%), and the
-former-stitching column comes from grades of that time. The full lists have
-not been graded on the new stitching.
+former-stitching column comes from grades of that time. The full lists of the
+shipped program were graded once, as given below.
 
 The coverage figures of ``make faults-full`` are over the full collapsed lists
 (365,966 stuck-at and 501,652 transition faults), so they carry no sampling

@@ -331,8 +331,8 @@ candidates that were measured.
 | synthesized `lb_field` started from X (Icarus) | every control output known from the reset on (3,000 cycles) | known | `make gls` |
 | memory BIST default run after reset (March C-, solid, three memories, no fail) | 23,994 cycles, equal to the formula, and 23,920 operations matched at the RAM pins cycle for cycle against the reference model | formula exactly | `make test TESTS=mb_post_default` |
 | memory BIST repair | a repair found exactly when the exhaustive search of the observed fails finds one, on every directed and random fault map of `mb_repair_random`, and on 1,000 analyses of every spare count from 0 to 4 in `mb_bira` | exact | `make test TESTS="mb_repair_random mb_bira"` |
-| `rtl/` line and branch coverage, `lb_mbist_top` | 100% of lines (559 of 559), 100% of branches (358 of 358), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
-| cover points of the memory BIST test plan | 44 of 44 hit | every one | `make coverage` |
+| `rtl/` line and branch coverage, `lb_mbist_top` | 100% of lines (562 of 562), 100% of branches (360 of 360), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
+| cover points of the memory BIST test plan | 49 of 49 hit | every one | `make coverage` |
 | memory BIST formal proofs | remap and functional port full (PDR); analysis covers its fails bounded at depth 32; run length bounded at depth 58 (fixed program) and 36 (free program) | every proof decided and passing | `make formal` |
 | memory BIST deliberate test bugs (mutants) | 30 drawn for the block, all joined: 24 killed, 4 proved equivalent by eqy (m39, m45, m63, m64), 2 waived (m61, m62). The 11 analysis unit rows were run with `scripts/mutants.py run` (10 killed, m64 proved equivalent in 2,491 s on the loaded machine), the others in the last `.ci/run` of the block | at most 2 waived | `make mutants` |
 | `lb_mbist_top` synthesis on ASAP7, 600 MHz, before placement | 23,733 cells (three macros included), 7,066 µm² (3,772 of them macros), worst setup slack +440 ps at the slow corner | no negative slack | `make synth` |
@@ -342,7 +342,7 @@ candidates that were measured.
 | lockstep release latency and throughput, default configuration | every request released N + 3 = 5 cycles after its acceptance with an empty queue, one request a cycle sustained with a ready system, also at N = 1 and N = 4, 8- and 32-bit groups and the smallest queue (Q = 6) | exactly | `make test TESTS="ls_full_rate ls_n1_full_rate ls_n4_full_rate ls_g8_full_rate ls_g32_full_rate ls_q6_full_rate"` |
 | lockstep self-test length | `main_rst_n` high W + 5 = 83 cycles after the fall of a core reset request and N + W + 5 = 85 cycles after the release of `rst_n`, a one-cycle request as the specification's start rule gives | exactly | `make test TESTS="ls_selftest_length ls_ls2_selftest_start"` |
 | lockstep error bound and containment | a mismatch of main cycle t on the error pair in cycle t + N + 3 in every group, from either core, with no mismatching request ever handed to the system, on every configuration built | within N + 3 cycles | `make test TESTS="ls_mismatch ls_fault_inject ls_inject"` |
-| `rtl/` line and branch coverage, `lb_lockstep_top` | COVERAGE_LS | 90% each | `make coverage` |
+| `rtl/` line and branch coverage, `lb_lockstep_top` | 100% of lines (214 of 214), 100% of branches (124 of 124), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
 | cover points of the lockstep test plan | 37 of 37 hit | every one | `make coverage` |
 | lockstep formal proofs | release only after the checker's equal request, in-order release of a chosen request, credit and open counts within Q and `max_outstanding`, error pair in cycle t + N + 3 and rails complementary, cores released only after a passed walk: full (PDR). No overtaking of a pair of requests: bounded at depth 25. Each with its concurrent twin (`ls_fv_twins`) | every proof decided and passing | `make formal` |
 | lockstep deliberate test bugs (mutants) | 30 drawn, all joined: 28 killed, 1 proved equivalent by eqy (m88), 1 waived (m75) | at most 2 waived | `make mutants` |
