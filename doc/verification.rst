@@ -1809,15 +1809,15 @@ Measured figures
      -
      - ``make faults-full``
    * - stuck-at test coverage, 4,096 uniform patterns without holding, shipped program
-     - FF_UNI_TC
+     - 89.73% (315,133 of 351,184), fault coverage 85.75% (315,133 of 367,498)
      -
      - ``make faults-full``
    * - weighted over uniform stuck-at, shipped program, test coverage
-     - FF_GAIN
+     - +5.39 points (18,924 faults), fault coverage +5.15 points
      - at least 5 points
      - ``make faults-full``
    * - stuck-at cost of holding at d = 13, shipped program, test coverage
-     - FF_HOLD
+     - −0.37 points (hold-off log 94.76%, 332,772, so holding detected 1,285 more faults), fault coverage −0.35 points
      - at most 2 points
      - ``make faults-full``
    * - stuck-at test coverage, 4,096 POST patterns, former stitching
@@ -1925,8 +1925,32 @@ counts, but left more transition faults unproven (1,743, so 68.96%), and the
 former-stitching column comes from grades of that time. The full lists of the
 shipped program were graded once, as given below.
 
+The shipped program (stitching by preferred weight, d = 13) was graded over
+the full collapsed lists of its netlist (367,498 stuck-at and 504,184
+transition faults) with::
+
+  make faults-full JOBS=4
+
+on a copy of the tree, on the 8-core machine shared with two layout runs, the
+mutant runs and a CI run, at a load average of 12 to 25. The RTL logs were
+made from scratch. The POST grade took 3,859 s: the stuck-at simulation 2,088 s
+on 4 processes and its proofs 233 s (9,691 faults sent to the miters, 501
+proven), and the transition simulation 1,046 s and its proofs 414 s (115,686
+faults sent to the miters, 7,939 proven). The uniform and hold-off stuck-at
+grades, over the same proofs, took 1,213 s and 638 s. No proof was left
+undecided. The proven-untestable stuck-at faults are 16,314 (15,552 tied by
+the test-mode constants, 261 without a structural path, 501 by the
+propagation miter), and the transition faults 94,983 (41,696 tied, 21,038
+cross-domain only and 262 without a path by the structural rules, 24,048 more
+by the structural rules, 7,148 by the launch miter, 791 by the propagation
+miter). Of the 117,805 transition faults that are neither detected nor proven
+untestable, 49,138 never make a transition and 68,667 are launched but not
+propagated. Of the 17,127 such stuck-at faults, 1,270 are never excited and
+15,857 are excited but not propagated.
+
 The coverage figures of ``make faults-full`` are over the full collapsed lists
-(365,966 stuck-at and 501,652 transition faults), so they carry no sampling
+(365,966 stuck-at and 501,652 transition faults on the former stitching,
+367,498 and 504,184 on the current one), so they carry no sampling
 interval. The targets are set against the test coverage (section Fault
 grading). The weighted-over-uniform figure is the coverage of the POST log
 minus that of the uniform log, and the hold cost is the coverage of the

@@ -296,10 +296,11 @@ verification, section Fault grading, define both and list the proofs.
 
 The CUT's scan chains are now stitched by preferred weight, with the cells
 that can capture an X on chain 21 alone, and the POST program holds every
-chain at density 13. The full fault lists were graded on the former stitching
-and density 12 only, so the targets are given twice: sampled on the shipped
-program (`make faults`, 2,000 faults of each list, 95% Wilson interval) and in
-full on the former stitching (`make faults-full`). Lindsborg-LBIST
+chain at density 13. The targets are met on the full fault lists of this
+shipped program (`make faults-full`), except the transition target. The
+sampled figures (`make faults`, 2,000 faults of each list, 95% Wilson
+interval) and the full lists of the former stitching are given beside them.
+Lindsborg-LBIST
 verification, section POST program, compares the hold densities and the other
 candidates that were measured.
 
@@ -309,6 +310,11 @@ candidates that were measured.
 | interval signatures, RTL against the kyupy netlist and fold model | bit for bit on every interval checked (POST program cut to 2 intervals of 64 patterns, and a mixed run with unequal chains, holding and a set switch on a reseed) | bit for bit | `make test TESTS="netlist_sig_default netlist_sig_mixed"` |
 | chains that can capture an X (4 core then 4 half pulses) | 21, equal to `x_source_chains` | contained | `make xreach` |
 | mean CUT toggles per shift cycle, hold on (d = 13) against hold off | 27.9% (33.7% at d = 12) | at most 30% | `make toggles` |
+| stuck-at, 4,096 POST patterns, shipped program, full collapsed list | test coverage 95.12% (334,057 of 351,184), fault coverage 90.90% (334,057 of 367,498) | 95% test coverage | `make faults-full` |
+| transition, same, every consecutive pulse pair of 4 core and 4 half pulses, full list | test coverage 71.21% (291,396 of 409,201), fault coverage 57.80% (291,396 of 504,184) | 85%, missed | `make faults-full` |
+| weighted over uniform stuck-at, shipped program, full list | +5.39 points of test coverage (uniform 89.73%, 18,924 faults), +5.15 of fault coverage | at least 5 | `make faults-full` |
+| stuck-at cost of holding at d = 13, shipped program, full list | −0.37 points of test coverage (hold off 94.76%, holding detected 1,285 more faults), −0.35 of fault coverage | at most 2 | `make faults-full` |
+| proven untestable, shipped program, full list | stuck-at 16,314 (15,552 tied, 261 without a structural path, 501 by the propagation miter), transition 94,983 (41,696 tied, 21,038 cross-domain only, 262 without a path, 24,048 more by the structural rules, 7,148 by the launch miter, 791 by the propagation miter), none undecided | every proof decided | `make faults-full` |
 | stuck-at, 4,096 POST patterns, shipped program, sample | test coverage 95.57% (1,812 of 1,896, 94.55 to 96.41), fault coverage 90.60% (1,812 of 2,000) | 95% test coverage | `make faults` |
 | transition, same, every consecutive pulse pair of 4 core and 4 half pulses, sample | test coverage 73.39% (1,197 of 1,631, 71.19 to 75.48), fault coverage 59.85% (1,197 of 2,000) | 85%, missed | `make faults` |
 | weighted over uniform stuck-at, sample | +5.91 points of test coverage (+4.58 to +7.23), +5.60 of fault coverage (141 faults detected only by the weighted patterns, 29 only by the uniform ones) | at least 5 | `make faults` |
@@ -359,18 +365,14 @@ weakness found, with its reason. Lindsborg-LBIST verification and Lindsborg
 memory BIST verification, sections Known issues, give the detail and the cause
 split of the undetected faults.
 
-- The full fault lists have not been graded on the shipped program
-  (`make faults-full` takes several hours on this machine). On its 2,000-fault
-  samples the stuck-at test coverage is 95.57% with an interval that reaches
-  below 95% (94.55 to 96.41), so the stuck-at target is not yet shown met, and
-  the weighted-over-uniform gain of +5.91 points has an interval from +4.58.
-- Transition test coverage is 73.39% on the sample of the shipped program
-  (`make faults`, best figure 73.70% on the same sample at density 12) and
-  68.43% on the full list of the former stitching (`make faults-full`)
-  against 85%, after three rounds of levers, and no further attempt was
-  made. Of the 434 undetected sampled faults that are not
-  proven untestable, 187 never made a transition and 247 were launched but not
-  propagated.
+- Transition test coverage is 71.21% on the full list of the shipped program
+  (`make faults-full`, 73.39% on its 2,000-fault sample) against 85%, after
+  three rounds of levers, and no further attempt was made. Of the 117,805
+  undetected faults that are not proven untestable, 49,138 never make a
+  transition and 68,667 are launched but not propagated.
+- The stuck-at test coverage of the shipped program meets its target by 0.12
+  points on the full list (95.12%), and its sample's interval reached below
+  95% (94.55 to 96.41).
 - `make toggles` runs 256 POST patterns, which apply only weight sets 0 and 1
   of the schedule (128 patterns each), so sets 2 and 3 are not in the toggle
   ratio.
