@@ -2187,35 +2187,21 @@ Known issues
 
    * - issue
      - reason
-   * - stuck-at test coverage 92.33% against 95%
-     - Missed after two programs: hand-made weight sets with 2 core and 2 half
-       pulses, then sets chosen on the netlist by ``make weights`` with 4 and
-       4 pulses (92.33%, 322,657 of 349,453, fault coverage 88.17% of 365,966,
-       ``make faults-full``). Of the 26,796 undetected faults that are not
-       proven untestable, 2,494 were never excited and the rest were excited
-       but not propagated, and every one has a one-frame test by simulation or
-       SAT. Most sit behind the wide comparators and decoders of the CUT. We
-       reason, without having measured it, that a per-chain weight cannot bias
-       them because one chain carries compare bits of both polarities. The
-       2,000-fault sample of the shipped program (stitching by preferred
-       weight, density 13) gives 95.57% (1,812 of 1,896, 94.55 to 96.41,
-       ``make faults``), and the full lists have not been graded on it.
-   * - transition test coverage 68.43% against 85%
-     - Missed after the same two programs (68.43%, 277,781 of 405,945, fault
-       coverage 55.37% of 501,652, ``make faults-full``). Of the 128,164
-       undetected faults that are not proven untestable, 68,158 never made a
-       transition and 60,006 were launched but not propagated. On the stitching
-       by preferred weight the best figure is 73.70% (1,202 of 1,631) at
-       density 12, and the shipped program at density 13 gives 73.39% (1,197
-       of 1,631, ``make faults``), where 187 of the 434 undetected faults that
-       are not proven never made a transition and 247 were launched but not
-       propagated. After three rounds of levers no further attempt was
-       made.
-   * - weighted over uniform +4.13 points against 5
-     - Missed after the same two programs (+4.13 points of test coverage,
-       +3.94 points of fault coverage, ``make faults-full``). The sample of the
-       shipped program gives +5.91 points of test coverage (+4.58 to +7.23,
-       ``make faults``).
+   * - stuck-at target met by a small margin
+     - The shipped program (stitching by preferred weight, density 13) reaches
+       95.12% on the full list (334,057 of 351,184, ``make faults-full``),
+       0.12 points above the target. Of its 17,127 undetected faults that are
+       not proven untestable, 1,270 are never excited and 15,857 are excited
+       but not propagated. Most sit behind the wide comparators and decoders
+       of the CUT. The former stitching missed the target after two programs
+       (92.33%).
+   * - transition test coverage 71.21% against 85%
+     - The shipped program gives 71.21% on the full list (291,396 of 409,201,
+       fault coverage 57.80% of 504,184, ``make faults-full``). Of the 117,805
+       undetected faults that are not proven untestable, 49,138 never make a
+       transition and 68,667 are launched but not propagated. The former
+       stitching gave 68.43%. After three rounds of levers no further attempt
+       was made.
    * - two mutants waived (m05, m19)
      - Each is equivalent only inside ``lb_core``, and a miter of two copies of
        ``lb_core`` did not decide within the time a mutant may take (see
