@@ -375,7 +375,15 @@ of every storage entry.
        synchronizer
 
 These figures are from ``syn/report.tcl`` after ``make synth`` with the flow's
-``NUM_CORES`` at 2. Layout has not been run on this block.
+``NUM_CORES`` at 2.
+
+The first ``make pnr-lb_lockstep_top``, on two threads of a machine shared
+with other layout runs and the fault grading, met hold after clock tree
+synthesis with 1,314 hold buffers (7.8% more area, because the input minimum
+delays of 30 ps credit none of the neighbours' clock insertion delay) at a
+worst setup slack of +124.4 ps, and setup after global routing at +89.5 ps. It
+was stopped for time at 90% of the first iteration of detailed routing, with
+1,151 violations, so no routed figures are given.
 
 Physical design constraints
 ---------------------------

@@ -342,7 +342,7 @@ candidates that were measured.
 | memory BIST formal proofs | remap and functional port full (PDR); analysis covers its fails bounded at depth 32; run length bounded at depth 58 (fixed program) and 36 (free program) | every proof decided and passing | `make formal` |
 | memory BIST deliberate test bugs (mutants) | 30 drawn for the block, all joined: 24 killed, 4 proved equivalent by eqy (m39, m45, m63, m64), 2 waived (m61, m62). The 11 analysis unit rows were run with `scripts/mutants.py run` (10 killed, m64 proved equivalent in 2,491 s on the loaded machine), the others in the last `.ci/run` of the block | at most 2 waived | `make mutants` |
 | `lb_mbist_top` synthesis on ASAP7, 600 MHz, before placement | 23,733 cells (three macros included), 7,066 µm² (3,772 of them macros), worst setup slack +440 ps at the slow corner | no negative slack | `make synth` |
-| `lb_mbist_top` layout, slow and fast corners | not finished: the third attempt was in detailed routing when this was written, after the second attempt stalled in hold repair at −274 ps after clock tree synthesis (setup met there). Placement of the three macros and the cells, and setup after clock tree synthesis, are clean | every net routed, no DRC violation, no negative slack | `make pnr` |
+| `lb_mbist_top` layout, slow and fast corners | not finished: the last attempt, on the final RTL, met setup (+0.39 ps at WC) and hold after clock tree synthesis and setup after global routing (+11.25 ps), and was stopped for time in the second iteration of detailed routing with 4,783 violations left | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_mbist_top`, POST with a repairable fault map, then functional traffic | repaired and verified (memory 1: spare row 0 for row 40, spare IO 0 for column 5), 26,562 cycles as the formula gives, 7,197 writes and 4,762 reads all correct | correct | `make gls` |
 | synthesized `lb_mbist_top` started from X (Icarus) | every control output known from the reset on (1,005 cycles) | known | `make gls` |
 | lockstep release latency and throughput, default configuration | every request released N + 3 = 5 cycles after its acceptance with an empty queue, one request a cycle sustained with a ready system, also at N = 1 and N = 4, 8- and 32-bit groups and the smallest queue (Q = 6) | exactly | `make test TESTS="ls_full_rate ls_n1_full_rate ls_n4_full_rate ls_g8_full_rate ls_g32_full_rate ls_q6_full_rate"` |
@@ -353,7 +353,7 @@ candidates that were measured.
 | lockstep formal proofs | release only after the checker's equal request, in-order release of a chosen request, credit and open counts within Q and `max_outstanding`, error pair in cycle t + N + 3 and rails complementary, cores released only after a passed walk: full (PDR). No overtaking of a pair of requests: bounded at depth 25. Each with its concurrent twin (`ls_fv_twins`) | every proof decided and passing | `make formal` |
 | lockstep deliberate test bugs (mutants) | 30 drawn, all joined: 28 killed, 1 proved equivalent by eqy (m88), 1 waived (m75) | at most 2 waived | `make mutants` |
 | `lb_lockstep_top` synthesis on ASAP7, 600 MHz, before placement | 6,494 cells (1,568 flops), 1,057.5 µm², worst setup slack +321.9 ps at the slow corner | no negative slack | `make synth` |
-| `lb_lockstep_top` layout, slow and fast corners | PNR_LS | every net routed, no DRC violation, no negative slack | `make pnr` |
+| `lb_lockstep_top` layout, slow and fast corners | not finished: the first attempt met hold after clock tree synthesis (1,314 hold buffers, +7.8% area, setup +124.4 ps) and setup after global routing (+89.5 ps), and was stopped for time in the first iteration of detailed routing (1,151 violations at 90%, after 50 minutes on two threads of a loaded machine) | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_lockstep_top`, self-test, traffic and a mismatch (Verilator) | `main_rst_n` at r + 85, 400 full-rate requests each handed over in 5 cycles, a mismatch on the pair in t + 5 with the 4 requests from it on dropped, STATUS, SYNDROME and COUNT as specified (3,867 cycles, 27,590 checks) | correct | `make gls` |
 | synthesized `lb_lockstep_top` started from X (Icarus) | every control output known from the reset on (3,003 cycles, 2 core releases) | known | `make gls` |
 | `.ci/run` from a fresh clone with an empty HOME | 2,892 s on 8 cores shared with a layout run: 125 passed, 1 failed (test 1,268 s, formal 486 s, mutants 1,097 s). The one failure was the surviving mutant m62, waived afterwards with its reason; the run was not repeated. Not measured on two cores | well inside two hours on two cores, aim half an hour | `.ci/run` |
@@ -424,7 +424,15 @@ split of the undetected faults.
 - The gate-level POSTs in Verilator use behavioural models of the ASAP7 flops
   and latch, because Verilator runs the library's UDP models with a race
   between flops. The Icarus reset tests use the library's own models.
-- The layout of `lb_mbist_top` (`make pnr`) is not finished. The first attempt was stopped at clock tree synthesis for a reset fanout fix, the second stalled in hold repair at −274 ps on input paths with zero minimum delay, and the third, with input minimum delays that credit part of the neighbours' clock insertion delay, was still routing.
+- Neither the layout of `lb_mbist_top` nor that of `lb_lockstep_top`
+  (`make pnr`) is finished. Both met setup and hold after clock tree synthesis
+  and setup after global routing, and both were stopped for time in detailed
+  routing on a machine shared with the fault grading and CI runs
+  (`lb_mbist_top` on the final RTL with 4,783 violations left in the second
+  iteration, `lb_lockstep_top` with 1,151 at 90% of the first). No step has
+  failed, and the routed DRC and hold at the fast corner are unchecked. The
+  lockstep block's input minimum delays credit none of the neighbours' clock
+  insertion delay, so hold repair added 1,314 buffers.
 - The memory BIST's analysis and run-length proofs are bounded (depths 32,
   58 and 36), and the run-length proof with a fixed program completes only
   runs without a verify pass within its depth.
