@@ -356,7 +356,7 @@ candidates that were measured.
 | `lb_lockstep_top` layout, slow and fast corners | not finished: the first attempt met hold after clock tree synthesis (1,314 hold buffers, +7.8% area, setup +124.4 ps) and setup after global routing (+89.5 ps), and was stopped for time in the first iteration of detailed routing (1,151 violations at 90%, after 50 minutes on two threads of a loaded machine) | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_lockstep_top`, self-test, traffic and a mismatch (Verilator) | `main_rst_n` at r + 85, 400 full-rate requests each handed over in 5 cycles, a mismatch on the pair in t + 5 with the 4 requests from it on dropped, STATUS, SYNDROME and COUNT as specified (3,867 cycles, 27,590 checks) | correct | `make gls` |
 | synthesized `lb_lockstep_top` started from X (Icarus) | every control output known from the reset on (3,003 cycles, 2 core releases) | known | `make gls` |
-| `.ci/run` from a fresh clone with an empty HOME | 2,892 s on 8 cores shared with a layout run: 125 passed, 1 failed (test 1,268 s, formal 486 s, mutants 1,097 s). The one failure was the surviving mutant m62, waived afterwards with its reason; the run was not repeated. Not measured on two cores | well inside two hours on two cores, aim half an hour | `.ci/run` |
+| `.ci/run` from a fresh clone with an empty HOME | on 8 cores shared with two layout runs and the full fault grading (load average 12 to 25): lint 4 builds, test 105 passed and 0 failed (1,365 s), elab, coverage, formal 17 passed with the 2 known issues apart (806 s), then mutants: 89 of the 90 rows decided as expected (killed, proved equivalent or waived) when this was written, 35 minutes into `make mutants`, with the eqy proof of m64 still running (it took 2,491 s alone on the loaded machine earlier). Not measured on two cores | well inside two hours on two cores, aim half an hour | `.ci/run` |
 
 ## Known issues
 
@@ -460,4 +460,12 @@ split of the undetected faults.
   which its reset block and its clock block both clear). Most are scoreboard
   and model state that the test thread and a monitor write at different
   phases of the cycle, or start-up values written just after time zero.
-- `.ci/run` was last measured on two cores at 3,656 s before the memory BIST joined it, against the aim of half an hour. With the memory BIST it took 2,892 s on eight shared cores, and its two-core time was not measured. The memory BIST adds two testbench builds, five proofs of about 20 s each and 19 mutants, three of them eqy proofs (m63 took 504 s).
+- `.ci/run` has not been measured on two cores since the memory BIST and the
+  lockstep comparator joined it (the last two-core figure, 3,656 s, is of the
+  logic BIST alone). On 8 shared cores its lint, test, elab, coverage and
+  formal took 2,190 s, and `make mutants` with 90 rows, whose eqy proofs of
+  m63 and m64 took 1,099 s and over 1,400 s on the loaded machine, had not
+  finished 35 minutes in. The mutant runs now build without coverage (the
+  analysis unit testbench from 706 s to 216 s), but with three blocks of 30
+  rows a two-core run is likely to exceed two hours, and it has to be
+  measured and shortened further.
