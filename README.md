@@ -462,8 +462,8 @@ split of the undetected faults.
   phases of the cycle, or start-up values written just after time zero.
 - `.ci/run` has not been measured on two cores since the memory BIST and the
   lockstep comparator joined it (the last two-core figure, 3,656 s, is of the
-  logic BIST alone). On 8 shared cores its lint, test, elab, coverage and
-  formal took 2,190 s, and `make mutants` with 90 rows, whose eqy proofs of
+  logic BIST alone). On 8 shared cores it reached `make mutants` after
+  about 2,400 s (test 1,365 s, formal 806 s), and `make mutants` with 90 rows, whose eqy proofs of
   m63 and m64 took 1,099 s and over 1,400 s on the loaded machine, had not
   finished 35 minutes in. The mutant runs now build without coverage (the
   analysis unit testbench from 706 s to 216 s), but with three blocks of 30
