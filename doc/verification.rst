@@ -1585,6 +1585,21 @@ machine lacked, and ended with 92 passed and 0 failed in 3,656 s. It was made
 before the build changes described above, and ``.ci/run`` has not been run on
 two cores since.
 
+The memory BIST and the lockstep comparator have since joined the run, with
+two and six testbench builds, eleven proofs and 60 mutant rows. The last run
+of ``.ci/run``, from a fresh clone with an empty HOME on all 8 cores of the
+machine, shared with two layout runs and the full fault grading at a load
+average of 12 to 25, passed lint, test (105 passed, 1,365 s), elab, coverage
+and formal (17 passed and the two known issues apart, 806 s), and reached
+``make mutants`` after about 2,400 s. There 89 of the 90 rows had come out as
+expected (killed, proved equivalent or waived) after 35 minutes, and the eqy
+proof of m64 was still running when this was written. A mutant run now builds
+without coverage instrumentation (``LB_NO_COVERAGE``), which took the build of
+the analysis unit testbench from 706 s to 216 s of wall clock at a load
+average of 18 to 28, and the lockstep comparator's top-level testbench from
+193 s to 161 s. With 90 rows a two-core run is likely to exceed two hours,
+and it has not been measured.
+
 .. list-table::
    :header-rows: 1
    :widths: 50 24 26
@@ -2207,9 +2222,10 @@ Known issues
        ``lb_core`` did not decide within the time a mutant may take (see
        Mutants).
    * - CI time on two cores
-     - ``.ci/run`` took 3,656 s on two cores against the aim of half an hour,
-       and lint, test and elab took 1,815 s against the aim of ten minutes
-       (see Continuous integration). It ends well inside the two-hour limit.
+     - ``.ci/run`` took 3,656 s on two cores before the memory BIST and the
+       lockstep comparator joined it, and has not been measured on two cores
+       since. With 90 mutant rows it is likely to exceed two hours there (see
+       Continuous integration).
    * - proofs from a free state
      - Every proof starts from a free state, and a transition fault is proven
        only when each domain is closed by its launch miter or by its
