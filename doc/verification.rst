@@ -1589,16 +1589,16 @@ The memory BIST and the lockstep comparator have since joined the run, with
 two and six testbench builds, eleven proofs and 60 mutant rows. The last run
 of ``.ci/run``, from a fresh clone with an empty HOME on all 8 cores of the
 machine, shared with two layout runs and the full fault grading at a load
-average of 12 to 25, passed lint, test (105 passed, 1,365 s), elab, coverage
-and formal (17 passed and the two known issues apart, 806 s), and reached
-``make mutants`` after about 2,400 s. There 89 of the 90 rows had come out as
-expected (killed, proved equivalent or waived) after 35 minutes, and the eqy
-proof of m64 was still running when this was written. A mutant run now builds
+average of 12 to 25, passed with 197 passed and 0 failed in 4,504 s: test 105 tests in 1,365 s,
+formal 17 proofs and the two known issues apart in 806 s, and mutants 85
+counted and 5 waived in 2,280 s (the eqy proofs of m63 and m64 took 1,099 and
+1,391 s). It used 20,905 s of CPU (user and system, from ``/usr/bin/time``),
+so on two cores it would take at least 10,450 s. A mutant run now builds
 without coverage instrumentation (``LB_NO_COVERAGE``), which took the build of
 the analysis unit testbench from 706 s to 216 s of wall clock at a load
 average of 18 to 28, and the lockstep comparator's top-level testbench from
-193 s to 161 s. With 90 rows a two-core run is likely to exceed two hours,
-and it has not been measured.
+193 s to 161 s. A two-core run would exceed two hours, and it has not been
+measured.
 
 .. list-table::
    :header-rows: 1
@@ -2224,8 +2224,8 @@ Known issues
    * - CI time on two cores
      - ``.ci/run`` took 3,656 s on two cores before the memory BIST and the
        lockstep comparator joined it, and has not been measured on two cores
-       since. With 90 mutant rows it is likely to exceed two hours there (see
-       Continuous integration).
+       since. The last run used 20,905 s of CPU, so it would take at least
+       10,450 s there, over two hours (see Continuous integration).
    * - proofs from a free state
      - Every proof starts from a free state, and a transition fault is proven
        only when each domain is closed by its launch miter or by its

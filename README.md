@@ -356,7 +356,7 @@ candidates that were measured.
 | `lb_lockstep_top` layout, slow and fast corners | not finished: the first attempt met hold after clock tree synthesis (1,314 hold buffers, +7.8% area, setup +124.4 ps) and setup after global routing (+89.5 ps), and was stopped for time in the first iteration of detailed routing (1,151 violations at 90%, after 50 minutes on two threads of a loaded machine) | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_lockstep_top`, self-test, traffic and a mismatch (Verilator) | `main_rst_n` at r + 85, 400 full-rate requests each handed over in 5 cycles, a mismatch on the pair in t + 5 with the 4 requests from it on dropped, STATUS, SYNDROME and COUNT as specified (3,867 cycles, 27,590 checks) | correct | `make gls` |
 | synthesized `lb_lockstep_top` started from X (Icarus) | every control output known from the reset on (3,003 cycles, 2 core releases) | known | `make gls` |
-| `.ci/run` from a fresh clone with an empty HOME | on 8 cores shared with two layout runs and the full fault grading (load average 12 to 25): lint 4 builds, test 105 passed and 0 failed (1,365 s), elab, coverage, formal 17 passed with the 2 known issues apart (806 s), then mutants: 89 of the 90 rows decided as expected (killed, proved equivalent or waived) when this was written, 35 minutes into `make mutants`, with the eqy proof of m64 still running (it took 2,491 s alone on the loaded machine earlier). Not measured on two cores | well inside two hours on two cores, aim half an hour | `.ci/run` |
+| `.ci/run` from a fresh clone with an empty HOME | 4,504 s on 8 cores shared with two layout runs and the full fault grading (load average 12 to 25): 197 passed, 0 failed (test 1,365 s with 105 tests, formal 806 s, mutants 2,280 s with 85 counted and 5 waived). It used 20,905 s of CPU (user and system), so on two cores it would take at least 10,450 s. Not measured on two cores | well inside two hours on two cores, aim half an hour | `.ci/run` |
 
 ## Known issues
 
@@ -462,10 +462,8 @@ split of the undetected faults.
   phases of the cycle, or start-up values written just after time zero.
 - `.ci/run` has not been measured on two cores since the memory BIST and the
   lockstep comparator joined it (the last two-core figure, 3,656 s, is of the
-  logic BIST alone). On 8 shared cores it reached `make mutants` after
-  about 2,400 s (test 1,365 s, formal 806 s), and `make mutants` with 90 rows, whose eqy proofs of
-  m63 and m64 took 1,099 s and over 1,400 s on the loaded machine, had not
-  finished 35 minutes in. The mutant runs now build without coverage (the
-  analysis unit testbench from 706 s to 216 s), but with three blocks of 30
-  rows a two-core run is likely to exceed two hours, and it has to be
-  measured and shortened further.
+  logic BIST alone). Its last run took 4,504 s on 8 shared cores and used
+  20,905 s of CPU, so on two cores it would take at least 10,450 s, over the
+  two hours that a run may take there. The mutant runs now build without
+  coverage (the analysis unit testbench from 706 s to 216 s), but the builds
+  and mutant runs must be shortened further for a two-core machine.
