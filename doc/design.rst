@@ -361,5 +361,4 @@ APB reads have no wait state, so the read path runs from the clock edge to
 ``prdata`` in one cycle. ``lb_acc`` registers the access address and its
 one-hot word select one cycle ahead (section Register file), which takes the
 input delay and the address decode off that path and leaves an AND-OR of
-register bits. The ``lb_mfg`` layout figures (Lindsborg-LBIST verification,
-section Layout) were taken before the select was registered.
+register bits.

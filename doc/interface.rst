@@ -333,6 +333,7 @@ the cycle of an accepted APB or JTAG start. A clear needs an accepted STATUS
 write, so a set and a clear of either bit never meet in one cycle. Writes to
 ID, and in the manufacturing build to SIG_LO and SIG_HI, are accepted and have
 no effect while BUSY is clear. ``prdata`` is zero outside a read access phase.
+PPROT is ignored.
 
 Run control
 -----------
@@ -359,7 +360,10 @@ loses.
   PERIOD_EN is set. A periodic start that loses or arrives while busy is
   dropped and sets STATUS.MISSED_TICK. A TIMER_PERIOD of zero gives no start.
   A write to TIMER_PRESCALE or TIMER_PERIOD while the timer runs takes effect
-  at its next reload.
+  at its next reload. The timer counts from the first cycle in which PERIOD_EN
+  reads 1. The prescaler reloads TIMER_PRESCALE at every tick. The period
+  counter reloads TIMER_PERIOD at every periodic start, and at every tick
+  while it holds zero. Both reload while PERIOD_EN is clear.
 
 A periodic start can be accepted in the cycle of an accepted APB write to a
 program register, because BUSY is still clear in that cycle. The write takes
@@ -372,9 +376,10 @@ Configuration check
 ~~~~~~~~~~~~~~~~~~~
 
 Every accepted start first runs the configuration check, which takes exactly
-``CHECK_CYCLES`` = 16 cycles. If it fails, the run ends at once with
-STATUS.ERR set to the lowest failing code, DONE set and BUSY cleared in the
-cycle after the check. No power is requested and no output moves. A refused
+``CHECK_CYCLES`` = 16 cycles. The check occupies cycles s + 1 to s + 16, s
+being the cycle in which the start was accepted. If it fails, the run ends at
+once with STATUS.ERR set to the lowest failing code, so a refused start shows
+ERR and DONE, with BUSY clear, from cycle s + 17. No power is requested and no output moves. A refused
 POST is not retried, because its program cannot change while it is pending.
 It clears POST_PENDING and raises the fail lock, so the CUT is released from
 reset but its stimulation outputs stay isolated.
@@ -435,7 +440,11 @@ Power window
 After a passing check the block waits until it has seen the synchronized
 ``pmu_gnt`` and ``pmu_abort`` both low, then raises ``pmu_req``. This wait counts
 as busy, and it keeps a grant or abort left over from an earlier request, a
-timeout or a reset from being taken for a new one. The inputs pass two
+timeout or a reset from being taken for a new one. With s the cycle in which
+the start was accepted (for POST, the first cycle after the release),
+``pmu_req`` rises in cycle s + 19 when the synchronized grant and abort are both
+low in s + 18, and otherwise in the cycle after the first later cycle in which
+both are seen low. The inputs pass two
 synchronizer flops, so a level at the pins is seen internally two or three
 cycles later.
 
@@ -654,24 +663,32 @@ first ``clk`` edge at which ``pmu_abort`` is high (one edge of missed setup, two
 synchronizer flops and one output flop), both clock enables are low,
 ``cut_req.rst_n`` is low, ``se`` and test mode are low and isolation is on. This
 holds in every cycle of the run and whatever the half-rate phase. ``pmu_req``
-falls in the cycle after the kill reaches the outputs.
+falls, and ``si`` and ``so_gate`` go low, in the cycle after the kill reaches the
+outputs.
 
 After the kill the block waits until it sees the synchronized ``pmu_abort`` low.
-From that cycle (cycle a, which is the kill cycle itself when the kill came
-from a lost grant with the abort low) it keeps ``cut_req.rst_n`` low for RERESET cycles and
+From that cycle (cycle a, which is the kill cycle itself, the cycle in which
+the kill reaches the outputs, when the kill came from a lost grant with the
+abort low) it keeps ``cut_req.rst_n`` low for RERESET cycles and
 releases it in cycle a + RERESET, and it releases isolation in cycle
 a + RERESET + ISO_HOLD unless the fail lock is set. DONE and ABORTED are set in
 the next cycle and BUSY clears. If the abort is seen high again during the
 re-reset, the count starts again when it falls. The grant's fall after
 ``pmu_req`` falls is ignored.
 
-The kill path stays armed in the last cycle of a completed run, the cycle
-before DONE is set. An abort that reaches the outputs there resets the CUT
-once more with the timing above, and the run keeps its completed result.
+The kill path stays armed in the last cycle of a completed run,
+X0 + RERESET + ISO_HOLD. A kill decided in that cycle reaches the outputs in
+the next one, in which DONE is set with the completed result and BUSY clears
+as usual. The CUT reset and the isolation hold then follow with the timing
+above while BUSY is clear, like the release after reset. A run whose check
+passes in that time takes them over: the CUT stays in reset until the run's
+cycle 0, and isolation stays on into the run. A kill decided in an earlier
+cycle ends the run as aborted.
 
-An abort seen before the grant has been taken only withdraws the request:
-``pmu_req`` falls, ABORTED and DONE are set, and no CUT control output or
-stimulation output moves.
+An abort seen before the grant has been taken only withdraws the request. Two
+cycles after the first cycle in which the synchronized abort is seen high,
+``pmu_req`` falls, ABORTED and DONE are set and BUSY clears, and no CUT control
+output or stimulation output moves.
 
 Interval compares are never discarded by an abort. An aborted run sets FAIL
 when a mismatch was recorded before the kill. Every interval whose last
@@ -685,7 +702,8 @@ POST retry
 A POST that is aborted or times out stays pending with the CUT held in reset
 (``cut_req.rst_n`` low and isolation on after the abort sequence), and is
 started again, with its configuration check, RETRY_DELAY cycles after its
-DONE. BUSY stays set in that time. A periodic run that is aborted or times
+DONE. ``cut_req.rst_n`` stays low during the abort sequence of a POST as well.
+BUSY stays set in that time. A periodic run that is aborted or times
 out is not retried until the next periodic start.
 
 When ``CFG.post_enable`` is clear, the CUT is released at reset release with
@@ -742,9 +760,34 @@ Constants
 ---------
 
 ``lb_const_pkg`` is generated with its checker (``make const``) and holds
-PRPG_POLY, MISR_POLY, HOLD_POLY, RING_POLY, PRPG_TAPS, HOLD_TAPS and
-DECOMP_TAPS. Each polynomial is stored without its leading term (bit i is the
-coefficient of x^i) and is checked for primitivity with galois.
+the polynomials and the phase-shifter taps. Each polynomial is stored without
+its leading term (bit i is the coefficient of x^i) and is checked for
+primitivity with galois.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - name
+     - value
+     - polynomial
+   * - PRPG_POLY
+     - 0x1B
+     - x^64 + x^4 + x^3 + x + 1
+   * - HOLD_POLY
+     - 0x002D
+     - x^16 + x^5 + x^3 + x^2 + 1
+   * - MISR_POLY
+     - 0x0800001041000285
+     - x^64 + x^59 + x^36 + x^30 + x^24 + x^9 + x^7 + x^2 + 1
+   * - RING_POLY
+     - 0x240C0801
+     - x^32 + x^29 + x^26 + x^19 + x^18 + x^11 + 1
+
+Each output of a phase shifter is the XOR of three state bits. PRPG_TAPS
+(96 outputs), HOLD_TAPS (128 outputs) and DECOMP_TAPS (32 outputs) list those
+three bits for every output, and the register header carries the same tables
+for software that computes GOLDEN values or compressed patterns.
 
 Manufacturing build
 -------------------
@@ -792,7 +835,8 @@ Added ports
    * - ``chan_strobe``
      - out
      - 1
-     - high in the cycle in which ``chan_in`` is sampled and ``chan_out`` is valid
+     - high in the cycle in which ``chan_in`` is sampled and ``chan_out`` is valid,
+       low outside compressed runs
 
 Added registers
 ~~~~~~~~~~~~~~~
@@ -829,7 +873,9 @@ Added registers
 
 Each SIG[k] is written when the signature of interval k is compared. All of
 them are cleared at the end of the first cycle in which BUSY is set, so they
-read zero from the second. MODE and COMP_MASK are locked while BUSY is set
+read zero from the second. A POST retry does not clear them, because it starts
+with BUSY already set, so after a retry SIG[k] can hold the signature of an
+earlier attempt. MODE and COMP_MASK are locked while BUSY is set
 like every program register. In the field build these addresses are unmapped.
 
 TAP
