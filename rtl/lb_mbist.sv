@@ -7,7 +7,7 @@ module lb_mbist
     parameter type apb_rsp_t = lb_mbist_pkg::lb_mbist_apb_rsp_t,
     parameter type bus_req_t = struct packed {
       logic [int'(CFG.num_mems)-1:0] own;
-      logic                          hold;
+      logic [int'(CFG.num_mems)-1:0] free;
       logic [int'(CFG.num_mems)-1:0] op_valid;
       logic                          op_write;
       logic                          op_spare;

@@ -6,7 +6,7 @@
 // row entries and per-column shift selects are registered one cycle behind the
 // record itself, so the remap is one small mux per bit. The collar reads only
 // its own bits of the test bus, and ready rises only through a synchronizer,
-// because a controller reset can lower those bits at any time.
+// because a controller reset can move those bits at any time.
 module lb_mbist_collar
   import lb_mbist_pkg::*;
 #(
@@ -16,7 +16,7 @@ module lb_mbist_collar
     parameter type fn_rsp_t = lb_mbist_pkg::lb_mbist_fn_rsp_t,
     parameter type bus_req_t = struct packed {
       logic [int'(CFG.num_mems)-1:0] own;
-      logic                          hold;
+      logic [int'(CFG.num_mems)-1:0] free;
       logic [int'(CFG.num_mems)-1:0] op_valid;
       logic                          op_write;
       logic                          op_spare;
@@ -74,7 +74,6 @@ module lb_mbist_collar
   logic                            test_apply;
   logic          [ACCESS_BITS-1:0] test_addr;
   logic          [    COLUMNS-1:0] test_data;
-  logic                            free;
   logic                            released;
 
   // Functional request register
@@ -136,19 +135,19 @@ module lb_mbist_collar
   endfunction
 
   // Release synchronizer
-  // A controller reset lowers own and raises hold asynchronously, so ready
-  // rises only from the synchronized copy and takes hold only from there. It
-  // falls from own directly, which only rises on a clock edge. The
-  // synchronizer resets to held, so a collar never opens before it has seen
-  // the hold of a controller that is still in reset.
-  assign free = !(bus_req.hold || bus_req.own[INDEX]);
-
+  // A controller reset moves the free bit asynchronously, so ready rises only
+  // from the synchronized copy. It falls from own directly, which only rises
+  // on a clock edge. The free bit goes straight from the controller's flop to
+  // the synchronizer, because a gate here that combined two bits moved by one
+  // reset could pass a glitch on as a clean pulse. The synchronizer resets to
+  // held, so a collar never opens before it has seen the hold of a controller
+  // that is still in reset.
   lb_sync #(
       .RESET_VALUE(1'b0)
   ) u_release (
       .clk     (clk),
       .rst_n   (rst_n),
-      .data_in (free),
+      .data_in (bus_req.free[INDEX]),
       .data_out(released)
   );
 
@@ -441,13 +440,13 @@ module lb_mbist_collar
   a_answer_requested :
   assert property (p_answer_requested);
 
-  // Ready rises only from the synchronizer, after the memory has been given
-  // back, and falls in the cycle after a take reaches the collar.
+  // Ready rises only after the synchronized free bit was high and own low,
+  // and falls in the cycle after a take reaches the collar.
   property p_ready_released;
     @(posedge clk) disable iff (!rst_n) $rose(
         ready
     ) |-> $past(
-        released && free
+        released && !bus_req.own[INDEX]
     );
   endproperty
   a_ready_released :

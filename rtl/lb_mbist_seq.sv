@@ -10,7 +10,7 @@ module lb_mbist_seq
     parameter lb_mbist_cfg_t CFG = LB_MBIST_CFG_DEFAULT,
     parameter type bus_req_t = struct packed {
       logic [int'(CFG.num_mems)-1:0] own;
-      logic                          hold;
+      logic [int'(CFG.num_mems)-1:0] free;
       logic [int'(CFG.num_mems)-1:0] op_valid;
       logic                          op_write;
       logic                          op_spare;
@@ -582,21 +582,26 @@ module lb_mbist_seq
   // Test bus register
   bus_req_t             bus_d;
   bus_req_t             bus_q;
+  logic                 hold_d;
+  logic                 hold_q;
   logic                 rec_write;
   logic     [MEM_W-1:0] rec_mem;
 
   assign rec_write = rec_slot || (rec_commit && !busy);
   assign rec_mem   = busy ? mem_q : rec_sel;
+  assign hold_d    = hold_q && !run_last && !check_fail;
 
-  // Every collar has its own own, op_valid and rec_write bit, so a controller
-  // reset only ever lowers the bits of one memory and no collar decodes a
-  // memory number that the reset can change under it. The analysis record is
-  // empty when the raw pass was clean or unrepairable.
+  // Every collar has its own own, free, op_valid and rec_write bit, so no
+  // collar decodes a memory number that a controller reset can change under
+  // it. The free bit is registered here rather than formed in the collar from
+  // own and hold, because a reset lowers own and raises hold at once and the
+  // gate between them could glitch into the collar's synchronizer. The
+  // analysis record is empty when the raw pass was clean or unrepairable.
   always_comb begin
-    bus_d      = '0;
-    bus_d.hold = bus_q.hold && !run_last && !check_fail;
+    bus_d = '0;
     for (int m = 0; m < int'(NUM_MEMS); m++) begin
       bus_d.own[m]       = owning && (mem_q == MEM_W'(m));
+      bus_d.free[m]      = !(hold_d || bus_d.own[m]);
       bus_d.op_valid[m]  = op_valid && (mem_q == MEM_W'(m));
       bus_d.rec_write[m] = rec_write && (rec_mem == MEM_W'(m));
     end
@@ -609,14 +614,16 @@ module lb_mbist_seq
   end
 
   // Hold comes out of reset high with POST, so no user reaches an unrepaired
-  // memory before the POST has finished. It is the one bit that a reset
-  // raises, and the collars take it only through their synchronizers.
+  // memory before the POST has finished. The free bits reset to what hold and
+  // own give in reset, low with POST and high without it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      hold_q     <= CFG.post_enable;
       bus_q      <= '0;
-      bus_q.hold <= CFG.post_enable;
+      bus_q.free <= CFG.post_enable ? '0 : '1;
     end else begin
-      bus_q <= bus_d;
+      hold_q <= hold_d;
+      bus_q  <= bus_d;
     end
   end
 
@@ -706,7 +713,7 @@ module lb_mbist_seq
 
   property p_hold_falls_at_end;
     @(posedge clk) disable iff (!rst_n) $fell(
-        bus_q.hold
+        hold_q
     ) |-> $past(
         run_last || check_fail
     );
@@ -716,11 +723,18 @@ module lb_mbist_seq
 
   property p_hold_only_from_reset;
     @(posedge clk) disable iff (!rst_n) !$rose(
-        bus_q.hold
+        hold_q
     );
   endproperty
   a_hold_only_from_reset :
   assert property (p_hold_only_from_reset);
+
+  // Free is high exactly when neither hold nor own is set
+  property p_free;
+    @(posedge clk) disable iff (!rst_n) bus_q.free == (hold_q ? '0 : ~bus_q.own);
+  endproperty
+  a_free :
+  assert property (p_free);
 
   // At most one memory's bits are high, so a reset lowers one collar's bits alone
   logic one_memory;

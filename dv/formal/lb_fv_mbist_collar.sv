@@ -69,7 +69,7 @@ module lb_fv_mbist_collar
 
   typedef struct packed {
     logic [NUM_MEMS-1:0] own;
-    logic                hold;
+    logic [NUM_MEMS-1:0] free;
     logic [NUM_MEMS-1:0] op_valid;
     logic                op_write;
     logic                op_spare;
@@ -140,7 +140,7 @@ module lb_fv_mbist_collar
   always_comb begin
     bus_req           = '0;
     bus_req.own       = {bus_other && !own, own};
-    bus_req.hold      = bus_hold;
+    bus_req.free      = ~(bus_req.own | {NUM_MEMS{bus_hold}});
     bus_req.op_valid  = {1'b0, op_valid};
     bus_req.op_write  = bus_write;
     bus_req.op_spare  = op_valid && (bus_kind == 2'd1);
@@ -395,7 +395,7 @@ module lb_fv_mbist_collar
   logic       own_seen;
   logic [2:0] free_seen;
 
-  assign free = !(bus_req.hold || bus_req.own[0]);
+  assign free = !(bus_hold || bus_req.own[0]);
 
   always_ff @(posedge clk) begin
     own_seen <= bus_req.own[0];

@@ -196,7 +196,7 @@ module lb_fv_mbist_run
 
   typedef struct packed {
     logic [NUM_MEMS-1:0] own;
-    logic                hold;
+    logic [NUM_MEMS-1:0] free;
     logic [NUM_MEMS-1:0] op_valid;
     logic                op_write;
     logic                op_spare;
