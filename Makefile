@@ -59,12 +59,14 @@ filelist-check:
 # Yosys reads each whole build and the checker reads its log. The logic BIST
 # builds have exactly one latch, that of the datapath clock gate, and the
 # memory BIST and the lockstep comparator have none. The memory BIST's SRAM
-# macros are read as black boxes.
+# macros are read as black boxes, and its collars' synchronizer inputs are
+# checked by a script of their own.
 ELAB_LATCHES_lb_field        := 1
 ELAB_LATCHES_lb_mfg          := 1
 ELAB_LATCHES_lb_mbist_top    := 0
 ELAB_LATCHES_lb_lockstep_top := 0
 ELAB_EXTRA_lb_mbist_top      := syn/lb_mbist_macros.sv
+ELAB_CHECK_lb_mbist_top      := syn/mbist_sync_inputs.ys
 
 elab: $(addprefix elab-,$(BUILDS))
 
@@ -74,6 +76,13 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  -p "read_slang -D SYNTHESIS --top $* -f rtl/$*.f $(ELAB_EXTRA_$*); hierarchy -check -top $*; \
 	  script syn/elab.ys" > /dev/null
 	$(HOST_PY) scripts/check_elab.py $(BUILD)/elab/$*.log $* $(ELAB_LATCHES_$*)
+	@if [[ -n "$(ELAB_CHECK_$*)" ]]; then \
+	  yosys -q -l $(BUILD)/elab/$*.check.log \
+	    -p "read_slang -D SYNTHESIS --top $* -f rtl/$*.f $(ELAB_EXTRA_$*); hierarchy -check -top $*; \
+	    script $(ELAB_CHECK_$*)" > /dev/null 2>&1 \
+	    || { grep -A8 '^ERROR' $(BUILD)/elab/$*.check.log; echo "FAIL $* $(ELAB_CHECK_$*)"; exit 1; }; \
+	  echo "ok   $* passes $(ELAB_CHECK_$*)"; \
+	fi
 
 # OpenROAD flow on ASAP7, one config and one SDC per build under syn/. make
 # synth maps and times each build before placement, make pnr lays each one out
