@@ -315,7 +315,7 @@ through ordinary operation, limits, errors, resets and budgets. The budgets
 (March C- at 10 and March SS at 22 operations a word, 896 spare-row flops in
 the default set, 6 sub-analyzers at 2 and 2 spares and 70 at 4 and 4, the
 one-word-a-cycle analysis loop at 600 MHz) came out without a fault. The rows
-marked MB are its findings, except MB6, which a review of the RTL found.
+marked MB are its findings, except MB6 and MB7, which reviews of the RTL found.
 
 .. list-table::
    :header-rows: 1
@@ -411,6 +411,32 @@ marked MB are its findings, except MB6, which a review of the RTL found.
        release latency), the collar assertions ``a_ready_released`` and
        ``a_ready_taken`` and ``a_ready_held``, the ``mbist_fn_port`` proof (the
        ``ready`` rule)
+   * - MB7
+     - The POST has ended, memory m is under an APB run and its user holds
+       ``valid`` high, when ``rst_n`` is asserted alone. ``own[m]`` falls and
+       the hold rises, each from its own flop with its own delay, and the
+       collar forms ``free`` from the two in a gate ahead of its
+       synchronizer. If ``own`` falls first, ``free`` is high for the skew, a
+       clock edge inside it sets the synchronizer cleanly, and ``ready`` is
+       high in c + 3 while the hold is set. The request is accepted, a read
+       returns a half-tested March word, and a write lands in a memory that
+       the POST overwrites. RTL simulation cannot show it.
+     - high
+     - The controller registers a ``free`` bit per memory, high when neither
+       the hold nor ``own[m]`` is set, from the same next values, so the
+       ``ready`` timing is unchanged. It resets to ``!post_enable``, so a
+       reset moves it one way only, and the collar's synchronizer takes it
+       alone. A synchronizer for each bit with the gate behind them was not
+       taken, because the two can resolve in different cycles and give the
+       same pulse. ``a_ready_released`` requires the synchronizer output high
+       and ``own`` low in the cycle before ``ready`` rises, which the legal
+       pulses after a controller reset meet.
+     - ``make elab-lb_mbist_top`` (``syn/mbist_sync_inputs.ys``: the D pin of
+       the first flop of every collar synchronizer is driven by one flop of
+       ``lb_mbist`` through wires only, and fails for such a gate),
+       ``mb_take_reset`` (controller reset in t + 2 of a TAKE slot with
+       assertions on), ``mb_reset_cases``, the ``mbist_fn_port`` proof (the
+       ``ready`` rule), the assertions ``a_free`` and ``a_ready_released``
 
 Lockstep comparator
 -------------------

@@ -38,8 +38,8 @@ Test bus
      - meaning
    * - ``own[m]``
      - memory m is taken by a test
-   * - ``hold``
-     - every functional port is held off (POST)
+   * - ``free[m]``
+     - memory m is neither taken nor held off by the POST hold
    * - ``op_valid[m]``
      - a test operation for memory m
    * - ``op_write``
@@ -57,11 +57,11 @@ Test bus
    * - ``rec`` (response)
      - the collar's record, registered
 
-The three per-memory fields are one bit per memory of ``CFG``, and at most one
-of each is high. A collar reads only its own bits, so it decodes no memory
-number (section Reset crossing). The controller registers the request once.
-Each collar registers it again, so
-an operation on the bus register input in cycle k drives the RAM wrapper's
+The four per-memory fields are one bit per memory of ``CFG``, and at most one
+bit of ``own``, ``op_valid`` and ``rec_write`` is high. A collar reads only
+its own bits, so it decodes no memory number (section Reset crossing). The
+controller registers the request once. Each collar registers it again, so an
+operation on the bus register input in cycle k drives the RAM wrapper's
 pins in cycle k + 2. The wrapper returns read data in cycle k + 3, the collar
 registers them into its response (k + 4), and ``lb_mbist_cmp`` registers the
 response of the operation's memory (k + 5) and compares in that cycle
@@ -339,9 +339,10 @@ The sequencer builds the bus register input field by field each cycle:
    * - ``own[m]``
      - TAKE through the verify drain, or through the abort drain, for the
        memory under test
-   * - ``hold``
-     - resets to ``post_enable`` and clears in the last busy slot of the run
-       (or at a start that fails the check)
+   * - ``free[m]``
+     - neither the next ``own[m]`` nor the next hold, where the hold is a
+       flop of its own that resets to ``post_enable`` and clears in the last
+       busy slot of the run (or at a start that fails the check)
    * - ``op_valid[m]``
      - the agen's operation of this slot, for the memory under test
    * - other ``op_*``
@@ -354,9 +355,12 @@ The per-memory bits are decoded from ``mem_q`` (or ``rec_sel``) before the
 register, which adds one 3-bit compare and an AND ahead of flops that had
 their whole cycle, so the bus stays at one register stage at 600 MHz. The
 analysis record is ``bira_rec`` when the raw pass failed and the analysis
-found a repair, and the empty record otherwise. Because ``hold`` clears in the
+found a repair, and the empty record otherwise. Because the hold clears in the
 last busy slot s + T, the collars release ``ready`` in cycle s + T + 4, which
-is e + 3 for the first idle cycle e.
+is e + 3 for the first idle cycle e. ``free[m]`` comes from the same next
+values as ``own[m]``, so it reaches the collar in the cycle that a gate on the
+registered bits would give, and it resets to ``!post_enable``, the value that
+the hold and ``own[m]`` give in reset.
 
 Start, abort and results
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -599,21 +603,24 @@ the collar undoes the column remap and loads the read register, and
 return nothing. The read register is shared with the test response because
 the access stage never carries two accesses at once.
 
-``ready`` is a flop of its own. An ``lb_sync`` synchronizer takes ``free``,
-which is high when neither ``hold`` nor the collar's own bit is set, and
-``ready`` is loaded every cycle with the synchronizer output ANDed with the
-inverse of the own bit. So ``ready`` falls in the cycle after a take reaches
-the collar, as quickly as before, while it rises only two cycles after
-``free`` has risen and follows ``hold`` only through the synchronizer (section
-Reset crossing). Both ``ready`` and the synchronizer reset low, so the port
-refuses requests while the collar is in reset and in the first three cycles
-after the release, and a collar released while its controller is still in
-reset with POST sees the hold before it could open. The user and the accept
-logic read the same flop, so they always agree on acceptance. The assertion
-``a_ready_released`` checks that ``ready`` rises only in a cycle after both
-``free`` and the synchronizer output were high, ``a_ready_taken`` that it is
-low in the cycle after the own bit was set, and ``a_ready_held`` that it is
-low in the cycle after the synchronizer output was low.
+``ready`` is a flop of its own. An ``lb_sync`` synchronizer takes the
+collar's ``free`` bit straight from the bus, and ``ready`` is loaded every
+cycle with the synchronizer output ANDed with the inverse of the own bit. So
+``ready`` falls in the cycle after a take reaches the collar, while it rises
+only two cycles after ``free`` has risen and follows the hold only through the
+synchronizer (section Reset crossing). Both ``ready`` and the synchronizer
+reset low, so the port refuses requests while the collar is in reset and in
+the first three cycles after the release, and a collar released while its
+controller is still in reset with POST sees the hold before it could open. The
+user and the accept logic read the same flop, so they always agree on
+acceptance. The assertion ``a_ready_released`` checks that ``ready`` rises
+only in a cycle after the synchronizer output was high and the own bit low,
+``a_ready_taken`` that it is low in the cycle after the own bit was set, and
+``a_ready_held`` that it is low in the cycle after the synchronizer output was
+low. For example, a controller reset asserted in cycle t + 2 after a TAKE
+slot t clears the own bit while the synchronizer still shows the ``free`` of
+cycle t, so ``ready`` is high in t + 3 and low again in t + 4, a legal pulse
+that the three assertions allow.
 
 Sharing the macro
 ~~~~~~~~~~~~~~~~~
@@ -692,15 +699,30 @@ The controller and the collars share ``clk`` but not their resets. A
 controller reset is asserted asynchronously and clears the bus register at
 once, so every bus field that it changes can change at any point of a cycle,
 while the collar's flops go on sampling it. We arrange the bus so that a
-controller reset only ever lowers bits, and then go through every collar flop
-that samples the bus. Take the case that the review found: memory 2 is under
-test with an operation on the bus, while memories 0 and 1 serve their users.
-With a shared memory number, collar 0 decoded ``mem == 0`` while ``mem`` fell
-from 2 to 0 and ``op_valid`` fell beside it, and could catch a test write. With
-one bit per memory, memory 0's ``op_valid``, ``own`` and ``rec_write`` bits
-are low before the reset and stay low, so collar 0 sees no change at all.
-Hold is the one bit that a controller reset raises (with POST enabled), and a
-collar takes it only through its synchronizer.
+controller reset moves every bit in one direction only, and no bit that a
+reset moves reaches a synchronizer through a gate. Then we go through every
+collar flop that samples the bus.
+
+Take the first case that the review found: memory 2 is under test with an
+operation on the bus, while memories 0 and 1 serve their users. With a shared
+memory number, collar 0 decoded ``mem == 0`` while ``mem`` fell from 2 to 0
+and ``op_valid`` fell beside it, and could catch a test write. With one bit per
+memory, memory 0's ``op_valid``, ``own`` and ``rec_write`` bits are low before
+the reset and stay low, so collar 0 sees no change at all.
+
+The second case is the release. With POST enabled a controller reset lowers
+``own[m]`` and raises the hold, each from its own flop with its own delay. A
+gate that formed ``free`` from the two in the collar could go high for the
+skew between them, and a clock edge inside that window would set the
+synchronizer's first flop cleanly, so ``ready`` would rise for one cycle in
+c + 3 while the hold is set. Two synchronizers, one for each bit, with the
+gate behind them, would not help either, because they can resolve in
+different cycles and give the same one-cycle pulse. So the controller
+registers ``free[m]`` itself, and the collar's synchronizer takes that one
+flop output. A reset lowers it with POST and raises it without, where the hold
+is never set, and a single edge, either way, is what a synchronizer handles.
+The elaboration of ``lb_mbist_top`` checks this structure (section
+Integration).
 
 .. list-table::
    :header-rows: 1
@@ -716,9 +738,11 @@ collar takes it only through its synchronizer.
        synchronizer output is low, so the flop's input stays low while
        ``own[m]`` falls, and ``ready`` then rises from the synchronizer alone.
    * - ``u_release`` first flop
-     - ``free`` (``own[m]`` and ``hold``)
-     - the first flop of the synchronizer, which may go metastable and has a
-       whole cycle to settle before its second flop samples it
+     - ``free[m]``
+     - one controller flop that a reset moves one way only. The first flop of
+       the synchronizer may go metastable and has a whole cycle to settle
+       before its second flop samples it, so ``ready`` changes at most one
+       cycle late (c + 4 for c + 3).
    * - ``test_valid``
      - ``op_valid[m]``
      - stays low for every memory but the one under test. For that memory the
@@ -762,10 +786,11 @@ the one that samples it, and the specification makes that read undefined.
 
 The crossing leaves one narrow window, which no design can close while
 ``ready`` must fall one cycle after a take. An own bit that has just risen can
-be cleared by a reset before the collar samples it, in the cycle after the
-TAKE slot. The synchronizer output is still high in that cycle, so ``ready``
+be cleared by a reset before the collar samples it, in either of the two
+cycles after the TAKE slot t (t + 1 and t + 2). The synchronizer output still
+shows the ``free`` of cycles t − 1 and t there, which is high, so ``ready``
 can go metastable when the reset lands close to the clock edge. The window is
-one cycle per take, and an integrator who asserts ``rst_n`` synchronously to
+two cycles per take, and an integrator who asserts ``rst_n`` synchronously to
 ``clk`` closes it.
 
 RAM wrapper
@@ -793,5 +818,8 @@ response of memory ``rec_sel``, which the collar has already registered.
 
 ``make lint`` and ``make elab`` take ``lb_mbist_top`` as a third build with its
 own file list. Elaboration reads the three macros as black boxes from port
-declarations kept under ``syn/``, and the build must have no latch. In the
-default set the two spare-row arrays hold 896 flops.
+declarations kept under ``syn/``, and the build must have no latch. It then
+runs ``syn/mbist_sync_inputs.ys``, which finds the first flop of every
+``lb_sync`` and fails unless the net on its D pin is driven by a flop of
+``lb_mbist`` and nothing else, one net for each collar (section Reset
+crossing). In the default set the two spare-row arrays hold 896 flops.

@@ -152,12 +152,15 @@ record is applied to every functional access (section Repair).
   until the POST ends, for every memory (section Start).
 
 The controller takes a memory with its own bit on the test bus and holds every
-memory with the hold bit. ``ready`` falls in the cycle after the own bit
-reaches the collar. It rises, and it follows the hold bit, only through a
-two-flop synchronizer in the collar, because a controller reset lowers own and
-raises hold at any time. Exactly, ``ready`` is high in cycle n when the collar
-has been out of reset in cycles n − 3 to n, own was low in cycle n − 1, and own
-and hold were both low in cycle n − 3. The table gives the resulting cycles.
+memory with its hold bit (section Start). Beside the own bit, the test bus
+carries a free bit per memory, which the controller registers high when
+neither own nor hold is set. ``ready`` falls in the cycle after the own bit
+reaches the collar. It rises, and it follows the hold, only through a two-flop
+synchronizer in the collar that takes the free bit alone, because a controller
+reset can change own and free at any time. Exactly, ``ready`` is high in cycle
+n when the collar has been out of reset in cycles n − 3 to n, own was low in
+cycle n − 1, and own and hold were both low in cycle n − 3. The table gives the
+resulting cycles.
 
 .. list-table::
    :header-rows: 1
@@ -509,12 +512,12 @@ errors the lowest code is shown.
 
 With POST enabled the test bus holds every functional port off from the
 assertion of ``rst_n`` until the POST ends, so no user reads an unrepaired
-memory. The hold reaches ``ready`` through the collar's synchronizer, so with
-``rst_n`` asserted in cycle c, ``ready`` of every memory is low from cycle
-c + 3, and it rises again in cycle e + 3, where e is the first cycle with
-``busy`` low after the POST. A collar released from ``fn_rst_n`` while the
-controller is still in reset keeps ``ready`` low. The reset program always
-passes the check.
+memory. The hold reaches ``ready`` in the free bits, through the collar's
+synchronizer, so with ``rst_n`` asserted in cycle c, ``ready`` of every memory
+is low from cycle c + 3, and it rises again in cycle e + 3, where e is the
+first cycle with ``busy`` low after the POST. A collar released from
+``fn_rst_n`` while the controller is still in reset keeps ``ready`` low. The
+reset program always passes the check.
 
 End
 ---
@@ -678,10 +681,13 @@ collar of memory REC_SEL holds, not the staging record. Entries beyond the
 memory's SR or SIO read as zero and are dropped by the collar. A commit in
 cycle c applies to functional accesses accepted from cycle c + 2 on, and reads
 show it from cycle c + 3. A functional access accepted in cycle c + 1 uses the
-old or the new record from its acceptance to its answer, never a mix of both. A write to REC_SEL selects the record shown from the next cycle. A row
-entry matches a row only when all its 16 bits are equal, so an entry with bits
-set above the memory's row bits never matches. An IO entry that names a column at or above C
-names nothing, and two valid row entries of the same row use the lower entry.
+old or the new record from its acceptance to its answer, never a mix of both.
+A write to REC_SEL selects the record shown from the next cycle. A REC_SEL at
+or above ``num_mems`` names no memory: REC_VALID to REC_IO read zero and
+REC_COMMIT does nothing, without PSLVERR. A row entry matches a row only when
+all its 16 bits are equal, so an entry with bits set above the memory's row
+bits never matches. An IO entry that names a column at or above C names
+nothing, and two valid row entries of the same row use the lower entry.
 
 Because a record write is refused while busy, a commit can never meet a test.
 A commit in the same cycle as a pin start is taken first, and the collar holds
@@ -691,8 +697,9 @@ Resets
 ------
 
 A reset of the controller alone (``rst_n``) clears every controller register to
-its reset value, ends any run at once and gives every memory back. Every
-per-memory bit of the test bus that it changes falls, so each collar sees a
+its reset value, ends any run at once and gives every memory back. It moves
+each bit of the test bus in one direction only. The free bits fall with POST
+enabled and rise without it, and every other bit falls, so each collar sees a
 give-back. With ``rst_n`` asserted in cycle c and POST disabled, ``ready`` of
 the memory under test is high again from cycle c + 3, and the ``ready`` of
 every other memory does not change. With POST enabled the reset raises the
@@ -723,7 +730,10 @@ result for that memory is what its reads return. A read whose answer is
 registered while the collar's reset is asserted compares an undefined word,
 and an APB read of the record of memory m completes with undefined data when
 ``fn_rst_n[m]`` is asserted during its access phase. A record written by the
-analysis after the release is taken as usual.
+analysis after the release is taken as usual. A functional write accepted in
+the cycle before ``fn_rst_n[m]`` is asserted leaves the word it addresses
+undefined. On silicon the reset meets that write at the RAM pins, so it can
+leave another word of the memory or of its spare rows undefined as well.
 
 Neither reset affects the other side. A request on a functional port in the
 first cycle after a controller reset is accepted as usual when ``ready`` is

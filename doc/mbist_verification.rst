@@ -170,7 +170,7 @@ in flight when its collar is reset.
 
 ``ready`` is checked every cycle against the rule of the specification's
 Functional port section. The environment keeps the own bit of each memory and
-the hold bit as the collar sees them at the end of every cycle, and expects
+the hold as the collar sees them at the end of every cycle, and expects
 ``ready`` high in cycle n exactly when the collar was out of reset in cycles
 n − 3 to n, own was low in cycle n − 1, and own and hold were low in cycle
 n − 3. Own is high from cycle t + 1 to g for TAKE slot t and GIVE slot g, so
@@ -1137,11 +1137,12 @@ Known issues
    * - reset-domain crossing
      - The collars take a controller reset only through their own bus bits
        and a synchronizer (Lindsborg memory BIST design, section Reset
-       crossing). A controller reset asserted in the one cycle after a TAKE
-       slot can still clear the own bit just before the collar samples it,
-       and that collar's ``ready`` flop can go metastable. RTL simulation
-       cannot show either, and there is no reset-domain crossing check of
-       the two resets by a tool.
+       crossing). A controller reset asserted in either of the two cycles
+       after a TAKE slot can still clear the own bit just before the collar
+       samples it, and that collar's ``ready`` flop can go metastable. RTL
+       simulation cannot show either. Apart from the elaboration check that
+       every collar synchronizer takes one controller flop output, there is
+       no reset-domain crossing check of the two resets by a tool.
    * - layout
      - No routed layout yet (see Layout). The last attempt, on the final RTL,
        met setup and hold after clock tree synthesis and setup after global

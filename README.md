@@ -436,13 +436,14 @@ split of the undetected faults.
 - The memory BIST's analysis and run-length proofs are bounded (depths 32,
   58 and 36), and the run-length proof with a fixed program completes only
   runs without a verify pass within its depth.
-- A controller reset that is asserted in the one cycle after a TAKE slot can
-  clear the memory's own bit just before its collar samples it, so that
-  collar's `ready` flop can go metastable. Every other crossing of the
-  controller reset into the collars is made safe in the design (Lindsborg
-  memory BIST design, section Reset crossing), and asserting `rst_n`
-  synchronously to `clk` closes this one. The two resets have no
-  reset-domain crossing check by a tool.
+- A controller reset that is asserted in either of the two cycles after a
+  TAKE slot t (t + 1 and t + 2) can clear the memory's own bit just before its
+  collar samples it, so that collar's `ready` flop can go metastable. Every
+  other crossing of the controller reset into the collars is made safe in the
+  design (Lindsborg memory BIST design, section Reset crossing), and asserting
+  `rst_n` synchronously to `clk` closes this one. Apart from the elaboration
+  check that every collar synchronizer takes one controller flop output, the
+  two resets have no reset-domain crossing check by a tool.
 - Verilator 5.052 lets the earlier of two non-blocking assignments to one
   signal in the same time step win, and the analysis unit testbench lost every
   back-to-back fail that way until it was changed. A search of every testbench
