@@ -19,6 +19,7 @@ package lb_mbist_test_pkg;
   `include "traffic_hold.svh"
   `include "register_map.svh"
   `include "abort_points.svh"
+  `include "take_reset.svh"
 
   function automatic lb_mbist_env create(string name, virtual lb_mbist_tb_if vif, lb_mbist_cfg_t cfg);
     case (name)
@@ -72,6 +73,10 @@ package lb_mbist_test_pkg;
       end
       "abort_points": begin
         lb_mbist_abort_points test = new(vif, cfg);
+        return test;
+      end
+      "take_reset": begin
+        lb_mbist_take_reset test = new(vif, cfg);
         return test;
       end
       default: return null;
