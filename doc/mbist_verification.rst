@@ -276,6 +276,17 @@ Tests
        a memory without a verify pass and the first END slot, placed from a
        reference run of the same faults, then a controller reset in
        mid-traffic with an APB read in the first cycle after it
+   * - ``mb_take_reset``, ``mb_take_reset_no_post``
+     - two-cycle controller resets where the ``ready`` rule gives a pulse of
+       one or two cycles, with a request on every port in every cycle, on the
+       POST build and on the build without POST: in cycle t + 2 of memory 1's
+       TAKE slot t (``ready`` of memory 1 checked in t to t + 6 against the
+       specification's example), then swept over t to t + 5, g to g + 5 after
+       the GIVE slot of memories 1 and 2 (g + 2 of memory 1 is memory 2's TAKE
+       slot), a + T_PASS + 1 to + 6 after an abort, r to r + 4 after a collar
+       release and, with POST, e to e + 4 after the POST's end. The reset
+       cycles come from a reference run, and PROG is read and every port
+       offers a request in the first cycle after each release
 
 Cover points
 ------------
