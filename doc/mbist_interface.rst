@@ -510,9 +510,8 @@ values from cycle s + 1.
 Only the first ELEMENTS elements are checked. When a program has several
 errors the lowest code is shown.
 
-With POST enabled the test bus holds every functional port off from the
-assertion of ``rst_n`` until the POST ends, so no user reads an unrepaired
-memory. The hold reaches ``ready`` in the free bits, through the collar's
+With POST enabled the test bus holds every functional port off after a
+controller reset until the POST ends, so no user reads an unrepaired memory. The hold reaches ``ready`` in the free bits, through the collar's
 synchronizer, so with ``rst_n`` asserted in cycle c, ``ready`` of every memory
 is low from cycle c + 3, and it rises again in cycle e + 3, where e is the
 first cycle with ``busy`` low after the POST. A collar released from
@@ -705,7 +704,8 @@ the memory under test is high again from cycle c + 3, and the ``ready`` of
 every other memory does not change. With POST enabled the reset raises the
 hold, and every ``ready`` is low from cycle c + 3 until the POST ends (section
 Start). The memory under test is left with undefined contents, and so are its
-spare rows. Every record and all functional traffic of the other memories are
+spare rows. A memory whose TAKE slot t is cycle c or c − 1 is not yet under
+test, so it keeps its contents. Every record and all functional traffic of the other memories are
 untouched, apart from that hold. After the release, POST runs when enabled.
 An APB access in the first cycle after the release is served from the reset
 values, and with POST enabled that cycle is POST's start cycle.
