@@ -55,7 +55,8 @@ module lb_lockstep
   logic                [      WIDTH-1:0] main_word;
   logic                [      WIDTH-1:0] chk_word;
   logic                                  main_accept;
-  logic                [      WIDTH-1:0] flip;
+  logic                [      WIDTH-1:0] walk_flip;
+  logic                [      WIDTH-1:0] inject_flip;
   logic                                  armed;
   logic                                  fault;
   logic                                  clear;
@@ -121,7 +122,8 @@ module lb_lockstep
       .main_word  (main_word),
       .chk_word   (chk_word),
       .main_accept(main_accept),
-      .flip       (flip),
+      .walk_flip  (walk_flip),
+      .inject_flip(inject_flip),
       .armed      (armed),
       .fault      (fault),
       .clear      (clear),
@@ -175,7 +177,8 @@ module lb_lockstep
       .err           (err),
       .queue_error   (queue_error),
       .protocol_error(protocol_error),
-      .flip          (flip),
+      .walk_flip     (walk_flip),
+      .inject_flip   (inject_flip),
       .armed         (armed),
       .fault         (fault),
       .clear         (clear),

@@ -1,8 +1,9 @@
 // Lockstep compare. The main word is registered and delayed by DELAY more
-// stages, and the checker word is registered with the flip vector XORed in, so
-// both registers hold the same core cycle. Each group of GROUP_BITS differences
-// is ORed into a registered flag, and the flags set the two-rail error pair
-// while armed. The checker word and the accept bit are kept beside the flags.
+// stages, and the checker word is registered twice beside it, once with the
+// self-test's walk flip and once with an injection flip. Each copy is compared
+// with the main word, and the group differences of both compares are ORed into
+// registered flags, which set the two-rail error pair while armed. The walk
+// copy is also kept beside the flags with the accept bit, for the queue.
 module lb_lockstep_cmp
   import lb_lockstep_pkg::*;
 #(
@@ -18,7 +19,8 @@ module lb_lockstep_cmp
     input logic [WIDTH-1:0] main_word,
     input logic [WIDTH-1:0] chk_word,
     input logic             main_accept,
-    input logic [WIDTH-1:0] flip,
+    input logic [WIDTH-1:0] walk_flip,
+    input logic [WIDTH-1:0] inject_flip,
 
     // Error control
     input logic armed,
@@ -75,28 +77,38 @@ module lb_lockstep_cmp
       .data_out(accept_delayed)
   );
 
-  // Checker side input register
+  // Checker side input registers
+  // An injection flips its own copy of the checker word. A flip cancels a real
+  // difference on the same bit, so the walk copy, which the queue takes, must
+  // stay free of injections to keep that difference visible.
   word_t chk_word_q;
+  word_t inject_word_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chk_word_q <= '0;
+      chk_word_q    <= '0;
+      inject_word_q <= '0;
     end else begin
-      chk_word_q <= chk_word ^ flip;
+      chk_word_q    <= chk_word ^ walk_flip;
+      inject_word_q <= chk_word ^ inject_flip;
     end
   end
 
-  // Grouped compare
+  // Grouped compares
+  // The injection compare counts only while armed, so the walk sees the flags
+  // of its own compare alone.
   word_t              diff;
+  word_t              inject_diff;
   logic  [GROUPS-1:0] group_diff;
 
-  assign diff = main_cmp ^ chk_word_q;
+  assign diff        = main_cmp ^ chk_word_q;
+  assign inject_diff = main_cmp ^ inject_word_q;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     localparam int unsigned LSB = g * GROUP_BITS;
     localparam int unsigned MSB = (g + 1) * GROUP_BITS > WIDTH ? WIDTH - 1 : (g + 1) * GROUP_BITS - 1;
 
-    assign group_diff[g] = |diff[MSB:LSB];
+    assign group_diff[g] = (|diff[MSB:LSB]) || (armed && (|inject_diff[MSB:LSB]));
   end
 
   // Flags with the checker word and accept bit of the same compare
@@ -189,9 +201,19 @@ module lb_lockstep_cmp
 
   initial upsets = $test$plusargs("lb_lockstep_upsets");
 
+  // Injected groups, for the check that an injection always flags its group
+  logic [GROUPS-1:0] inject_groups;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_inject_group
+    localparam int unsigned LSB = g * GROUP_BITS;
+    localparam int unsigned MSB = (g + 1) * GROUP_BITS > WIDTH ? WIDTH - 1 : (g + 1) * GROUP_BITS - 1;
+
+    assign inject_groups[g] = |inject_flip[MSB:LSB];
+  end
+
   property p_one_flip;
     @(posedge clk) disable iff (!rst_n) $onehot0(
-        flip
+        {walk_flip, inject_flip}
     );
   endproperty
   a_one_flip :
@@ -213,11 +235,19 @@ module lb_lockstep_cmp
 
   property p_chk_aligned;
     @(posedge clk) disable iff (!rst_n || upsets) started |-> chk_word_q == $past(
-        chk_word ^ flip
+        chk_word ^ walk_flip
     );
   endproperty
   a_chk_aligned :
   assert property (p_chk_aligned);
+
+  property p_inject_aligned;
+    @(posedge clk) disable iff (!rst_n || upsets) started |-> inject_word_q == $past(
+        chk_word ^ inject_flip
+    );
+  endproperty
+  a_inject_aligned :
+  assert property (p_inject_aligned);
 
   property p_accept_aligned;
     @(posedge clk) disable iff (!rst_n || upsets) edges == EDGES_W'(EDGES_MAX) |-> accept_cmp == $past(
@@ -250,6 +280,19 @@ module lb_lockstep_cmp
   endproperty
   a_diff_sets_flag :
   assert property (p_diff_sets_flag);
+
+  // An injection flags its group whatever the cores give
+  property p_inject_flagged;
+    @(posedge clk) disable iff (!rst_n || upsets) edges >= EDGES_W'(2) && $past(
+        armed
+    ) |-> (flags_q & $past(
+        inject_groups, 2
+    )) == $past(
+        inject_groups, 2
+    );
+  endproperty
+  a_inject_flagged :
+  assert property (p_inject_flagged);
 
   property p_flag_copies_agree;
     @(posedge clk) disable iff (!rst_n || upsets) flags_n_q == ~flags_q;

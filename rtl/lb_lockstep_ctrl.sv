@@ -24,7 +24,8 @@ module lb_lockstep_ctrl
     // Compare
     input  logic [GROUPS-1:0] flags,
     input  logic              err,
-    output logic [ WIDTH-1:0] flip,
+    output logic [ WIDTH-1:0] walk_flip,
+    output logic [ WIDTH-1:0] inject_flip,
     output logic              armed,
     output logic              fault,
     output logic              clear,
@@ -233,8 +234,6 @@ module lb_lockstep_ctrl
     end
   end
 
-  assign flip = flip_walk_q | flip_inject_q;
-
   // Arming, from the release of the cores to the next self-test
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,6 +260,8 @@ module lb_lockstep_ctrl
 
   // Unit controls
   assign main_rst_n     = main_rst_q;
+  assign walk_flip      = flip_walk_q;
+  assign inject_flip    = flip_inject_q;
   assign armed          = armed_q;
   assign fault          = queue_error || check_fail;
   assign clear          = start_q;
@@ -431,14 +432,14 @@ module lb_lockstep_ctrl
   // Walk
   property p_one_flip;
     @(posedge clk) disable iff (!rst_n) $onehot0(
-        flip
+        {walk_flip, inject_flip}
     );
   endproperty
   a_one_flip :
   assert property (p_one_flip);
 
   property p_walk_order;
-    @(posedge clk) disable iff (!rst_n) state_q == STATE_WALK && walk_q < WALK_W'(WIDTH) |-> flip == (
+    @(posedge clk) disable iff (!rst_n) state_q == STATE_WALK && walk_q < WALK_W'(WIDTH) |-> walk_flip == (
         WIDTH'(1) << walk_q);
   endproperty
   a_walk_order :

@@ -60,14 +60,17 @@ set_output_delay -clock clk -min $output_min $core_resets
 
 # Core reset request
 # core_reset_req is asynchronous to clk and goes straight into the first flop
-# of an lb_sync. The specification counts every core reset from the edge at
-# which the synchronizer samples it, so no bound from the pin exists, and the
-# path is cut. The delays are zero because the requester has no clock relation
-# to clk.
+# of an lb_sync. The input delays are zero because the requester has no clock
+# relation to clk. The specification counts every core reset from the edge at
+# which the synchronizer samples the request, so a sample one edge late only
+# moves that count. We still bound the pin-to-flop wire to one period, so that
+# the flop's D pin is timed and a long route cannot add a further edge. Hold is
+# cut because a late sample is already in that bound.
 set reset_request [get_ports core_reset_req]
 set_input_delay -clock clk -max 0 $reset_request
 set_input_delay -clock clk -min 0 $reset_request
-set_false_path -from $reset_request
+set_max_delay $clk_period -from $reset_request
+set_false_path -hold -from $reset_request
 
 # Block reset
 # rst_n is asserted asynchronously and released synchronously by the
