@@ -422,7 +422,8 @@ through ordinary operation, limits, errors, resets and budgets. The budgets
 with a fall-through push, N + 4 queue entries for one request a cycle,
 ``max_outstanding`` of at least N + 4 plus the response latency, the error
 bound, and the compare and release paths at 600 MHz) came out without a
-fault. The rows marked LS are its findings.
+fault. The rows marked LS are its findings. The row marked LR is a fault of
+the RTL that was seen at the ports of the built block.
 
 .. list-table::
    :header-rows: 1
@@ -497,3 +498,20 @@ fault. The rows marked LS are its findings.
        reach the main core one cycle later and the checker N cycles after
        that), the assertions ``a_main_from_register`` and
        ``a_checker_delayed`` of ``lb_lockstep``
+   * - LR1
+     - The main core drives bit 58 of an accepted request wrong, and an
+       INJECT write on bit 58 flips that bit of the checker's copy in the
+       cycle it reaches the compare. The flip cancels the real difference, so
+       no flag is raised, and the flipped checker word, which equals the
+       faulty request, is pushed and handed to the system. The same happens
+       when the checker is the core that differs on the flipped bit.
+     - high
+     - An injection flips its own copy of the checker word, compared with the
+       main word beside the walk's copy, and the group flags are the OR of
+       both compares. The injected group is flagged whether or not the cores
+       differ on that bit, a real difference elsewhere adds its own group to
+       SYNDROME, and the queue takes the walk's copy, which never carries an
+       injected flip.
+     - ``ls_inject_real`` (an injection on the bit of a real difference from
+       either core), the assertion ``a_inject_flagged`` of
+       ``lb_lockstep_cmp``

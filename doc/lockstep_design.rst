@@ -14,10 +14,10 @@ produce it.
              |                                         |
      +-------v-----------------------------------------v-------+
      | lb_lockstep_cmp                                         |
-     |  input register --> lb_lockstep_delay (N)    flip --> XOR --> input register
-     |            \                                      /     |
-     |             +------- grouped XOR compare --------+      |
-     |                    registered group flags --> err, err_n|
+     |  main input register   walk flip -> XOR -> chk_word_q   |
+     |  lb_lockstep_delay (N) injection -> XOR -> inject_word_q|
+     |  grouped XOR compare of the main word with each copy    |
+     |  OR of both compares, registered flags --> err, err_n   |
      +-----+------------------------+----------------+---------+
            | flags                  | checker word   |
      +-----v-------+         +------v----------------v--+        sys_req, sys_side
@@ -39,14 +39,48 @@ Pipeline
 The main core's word (``{main_side, main_req}``) is registered at the input of
 ``lb_lockstep_cmp`` (stage 0) and passes an ``lb_lockstep_delay`` of N stages,
 so the main compare word of cycle x is the main core's word of cycle
-x − N − 1. The checker's word is XORed with the flip vector from
-``lb_lockstep_ctrl`` and registered, so the checker compare word of cycle x is
-the checker's word of cycle x − 1. The two are XORed bit by bit (``diff``), each
-group is ORed and the group flags are registered (``flags_q``). An accept bit
-(``main_req.valid`` and ``ready``) travels beside the main word through the
-same stages but is not compared. A registered copy of the checker compare word
-is kept for one more cycle, so ``lb_lockstep_queue`` sees in one cycle the
-flags, the accept bit and the checker's word of the same compare.
+x − N − 1. The checker's word is registered twice, in the same cycle: once
+XORed with the walk flip of the self-test (``chk_word_q``) and once XORed with
+the injection flip (``inject_word_q``), both from ``lb_lockstep_ctrl``. The
+checker compare words of cycle x are therefore the checker's word of cycle
+x − 1. Each copy is XORed with the main compare word bit by bit (``diff`` and
+``inject_diff``), each group of each compare is ORed, and the two group vectors
+are ORed into the registered group flags (``flags_q``). The injection compare
+counts only while the compare is armed. An accept bit (``main_req.valid`` and
+``ready``) travels beside the main word through the same stages but is not
+compared. A registered copy of ``chk_word_q`` is kept for one more cycle, so
+``lb_lockstep_queue`` sees in one cycle the flags, the accept bit and the
+checker's word of the same compare.
+
+Self-test and injection
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A flip makes the two compare words differ on one bit, so a healthy compare
+flags that bit's group two cycles later. The catch is that a flip also cancels
+a real difference on the same bit. Say the main core drives bit 58 wrong in
+the very cycle that software injects on bit 58. With one checker register
+carrying the flip, the flipped checker bit equals the main core's wrong bit, no
+flag is raised, and the queue is handed a word that matches the faulty
+request. We avoid this by giving each kind of flip its own checker copy.
+
+The walk flips ``chk_word_q`` only. This is the register the queue takes its
+word from, so the self-test exercises every bit of the register, its XOR and
+its group's OR tree before the cores run. The walk runs with the compare not
+armed, so the injection compare plays no part in it, and a walk check sees
+exactly the flags of ``diff``.
+
+An injection flips ``inject_word_q`` only. In the injected cycle
+``inject_diff`` flags the group of the injected bit, or ``diff`` does when the
+cores really differ on that bit, so the group's flag is raised in either case.
+A real difference anywhere else still shows in both compares, and SYNDROME then
+holds every group involved. For example, an injection on bit 58 in a cycle in
+which the cores also differ on bit 5 sets SYNDROME to 0x09 (groups 3 and 0 with
+16-bit groups). The word pushed into the queue never carries an
+injected flip, and because a flag is always set in an injected cycle, the
+request compared there is dropped as a mismatch. Outside the injected cycle
+the two compares see the same difference, so a fault that blinds one of them
+is covered by the other. The injection compare is checked at run time by the
+injection itself, and the walk compare by every self-test.
 
 Units and ports
 ---------------
@@ -104,13 +138,18 @@ lb_lockstep_cmp
    * - ``main_accept``
      - in
      - a main request is accepted in this cycle
-   * - ``flip``
+   * - ``walk_flip``
      - in
-     - W bits, at most one set, XORed into the checker's word ahead of its
-       input register
+     - W bits, at most one set, XORed into the checker's word ahead of
+       ``chk_word_q``
+   * - ``inject_flip``
+     - in
+     - W bits, at most one set and never together with ``walk_flip``, XORed
+       into the checker's word ahead of ``inject_word_q``
    * - ``armed``
      - in
-     - flags of this cycle are mismatches
+     - flags of this cycle are mismatches, and the injection compare of this
+       cycle counts
    * - ``fault``
      - in
      - an error other than a mismatch is seen in this cycle (queue error,
@@ -127,15 +166,17 @@ lb_lockstep_cmp
      - the accept bit of the compare that set ``flags``
    * - ``word_cmp``
      - out
-     - the checker compare word of the compare that set ``flags`` (a register)
+     - ``chk_word_q`` of the compare that set ``flags`` (a register)
    * - ``err``, ``err_n``
      - out
      - the error pair, two flops
 
 Internal names used by tests: ``main_in_q`` (stage 0), ``u_main_delay``,
-``chk_word_q`` (checker compare register), ``diff`` (the W XOR outputs) and
-``flags_q``. The ``err_n`` rail is computed from its own inverted copy of the
-flags (``flags_n_q``), so that synthesis shares no gate between the two rails.
+``chk_word_q`` (checker compare register of the walk and the queue), ``diff``
+(its W XOR outputs), ``inject_word_q`` and ``inject_diff`` (the same for the
+injection) and ``flags_q``. The ``err_n`` rail is computed from its own
+inverted copy of the flags (``flags_n_q``), so that synthesis shares no gate
+between the two rails.
 
 The assertions of ``lb_lockstep_delay`` and ``lb_lockstep_cmp`` check that
 every stage and compare register carries its word unchanged, which a planted
@@ -242,9 +283,10 @@ lb_lockstep_ctrl
    * - ``queue_error``, ``protocol_error``
      - in
      - from ``lb_lockstep_queue``
-   * - ``flip``
+   * - ``walk_flip``, ``inject_flip``
      - out
-     - to ``lb_lockstep_cmp``, from the walk or an injection
+     - to ``lb_lockstep_cmp``, the walk's one-hot flip register and the
+       registered decode of a taken INJECT write
    * - ``armed``, ``fault``, ``clear``
      - out
      - to ``lb_lockstep_cmp``
@@ -330,15 +372,16 @@ Timing paths
 ------------
 
 Most ports of ``lb_lockstep_top`` end at or start from a flop. The core words
-land in the compare input registers (``main_in_q`` and ``chk_word_q``, the
-latter behind one XOR with ``flip``), ``sys_rsp`` lands in ``rsp_q``, and
-``sys_req``, ``sys_side``, the error pair and both core resets come out of
-flops. The exceptions are short. ``main_rsp.rvalid`` passes the discard
+land in the compare input registers (``main_in_q``, and ``chk_word_q`` and
+``inject_word_q`` behind one XOR each with their flip), ``sys_rsp`` lands in
+``rsp_q``, and ``sys_req``, ``sys_side``, the error pair and both core resets
+come out of flops. The exceptions are short. ``main_rsp.rvalid`` passes the discard
 decision, a few gates behind the awaited counts, ``sys_req.valid`` passes the
 parity check of the release register, ``sys_rsp.ready`` decides the hand-over
 of the release register, and the APB port is answered in the access cycle.
-Inside, the compare stage is the XOR of the two compare registers and an OR
-tree of at most 32 inputs into ``flags_q``.
+Inside, the compare stage is an XOR of two compare registers and an OR tree
+of at most 32 inputs per compare, then one OR of the two compares into
+``flags_q``.
 
 Three paths are the longest at 600 MHz. ``main_req.valid`` enters the credit
 logic of ``lb_lockstep_queue`` (the accept bit, the open and queued counts and
@@ -357,22 +400,23 @@ of every storage entry.
    * - figure
      - value
    * - cells
-     - 6,494, of them 1,568 flops (1,560 with asynchronous reset and the 8 APB
+     - 6,524, of them 1,646 flops (1,638 with asynchronous reset and the 8 APB
        select flops without)
    * - area
-     - 1,057.5 µm²
+     - 1,096.6 µm²
    * - worst setup slack, slow corner
-     - +321.9 ps, ``main_req.valid`` to the open count of the queue (13 cells)
+     - +264.3 ps, ``main_req.valid`` to the open count of the queue (14 cells)
    * - worst setup slack between flops, slow corner
-     - +664.8 ps, ``read_addr`` to a storage entry (22 cells, buffers
+     - +554.0 ps, ``read_addr`` to a storage entry (24 cells, buffers
        included)
    * - worst hold slack, fast corner
      - +21.4 ps, ``sys_rsp`` to ``rsp_q``, with ideal clocks and so only
        indicative
    * - unconstrained endpoints
-     - ``apb_rsp.pready`` (it follows ``rst_n``, whose path is cut before
-       clock tree synthesis) and the first flop of the ``core_reset_req``
-       synchronizer
+     - ``apb_rsp.pready``, which follows ``rst_n``, whose path is cut before
+       clock tree synthesis. Once ``syn/lockstep_reset_timing.tcl`` has
+       dropped that cut, ``check_setup -verbose`` on the same netlist reports
+       nothing.
 
 These figures are from ``syn/report.tcl`` after ``make synth`` with the flow's
 ``NUM_CORES`` at 2.
@@ -422,9 +466,9 @@ corners. Every port has its own maximum and minimum delay.
      - 0
      - each drives a core's reset tree, released in step with ``clk``
    * - ``core_reset_req``
-     - 0
-     - 0
-     - asynchronous into ``lb_sync``, cut by a false path
+     - 0, path at most one period
+     - 0, hold cut
+     - asynchronous into ``lb_sync``
    * - ``rst_n``
      - 30%
      - 30 ps
@@ -434,9 +478,15 @@ The input minimum delay of 30 ps is the fastest clock-to-output of a library
 flop at the fast corner, because any input can come straight from a
 neighbour's flop. It credits none of the neighbours' clock insertion delay, so
 hold repair after clock tree synthesis may have to pad every input path that
-ends in a flop. ``core_reset_req`` is cut because the specification counts
-every core reset from the edge at which the synchronizer samples it, so no
-bound from the pin exists. ``rst_n`` reaches the asynchronous pin of every flop.
+ends in a flop. ``core_reset_req`` has no clock relation to ``clk``, so its
+input delays are zero, and the path from the pin to the first synchronizer
+flop is bounded to one period by ``set_max_delay``. The specification counts
+every core reset from the edge at which the synchronizer samples the request,
+so a sample one edge late only moves that count, and the bound keeps a long
+route from adding a further edge. Hold is cut on that path because a late
+sample is already allowed for. This is the form ``lb_field`` uses for
+``pmu_gnt`` and ``pmu_abort``, and it leaves the flop's D pin timed.
+``rst_n`` reaches the asynchronous pin of every flop.
 ``syn/lockstep_buffer_trees.tcl`` builds its fanout tree after the floorplan,
 so that placement does not buffer it as one chain, and
 ``syn/lockstep_reset_timing.tcl`` drops the false path before clock tree
