@@ -161,6 +161,10 @@ where a choice had to be made:
   register keeps its parity error until it is next loaded.
 * A queue error on a stored entry also drops the push of the same cycle,
   because that request is behind the bad entry.
+* In the compare that an injection flips, the flags are those of the flipped
+  words ORed with the groups of the real difference between the two cores'
+  words. A real difference on the injected bit therefore still sets its
+  group, where the flip alone would cancel it.
 
 Fault helpers
 -------------
@@ -205,7 +209,8 @@ Runs with planted faults need ``+lb_lockstep_upsets``.
 
 ``lb_ls_fault_if`` also has ``flip_chk_rsp_stage``, ``flip_chk_rst_stage``,
 ``flip_rsp_q``, the force masks of ``write_addr`` and ``read_addr``, and
-``read_addr()``, ``write_addr()``, ``entry_bits()`` and ``release_bits()``.
+``read_addr()``, ``write_addr()``, ``entry_bits()``, ``release_bits()`` and
+``compare_flags()`` (the ``flags`` output of ``u_cmp``).
 These have no model hook yet. The model's hooks are open to tests directly:
 ``extra_diff`` (a difference added to the compare of a cycle), the two force
 masks, ``release_bad`` (a release parity error in a cycle), ``side_parity_bad``
@@ -578,6 +583,19 @@ no storage entry still holds its unreset contents.
        changed) in the first cycle after the block reset, while contained, with
        BIT = W, 255 and W with upper bits set, with the cores in reset before
        the walk, and during the walk, which then passes in time.
+   * - ``ls_inject_real``
+     - INJECT of bit 58 (c = m + N − 1) whose flip meets a real difference
+       from either core in main cycle m: on bit 58 (on the default build in
+       m = 143, INJECT in 144), on another bit of its group, in another group,
+       in m − 1 or m + 1 alone, and over m − 2 to m and m to m + 2. Also
+       INJECT in the first cycle it is taken (the core release) and in the
+       cycle s a core reset request is seen. In every cycle around the
+       compare the ``u_cmp`` flags against the model and the model's flags
+       against the specification's, then the error pair, SYNDROME, COUNT
+       (one for each flagged cycle), STATUS, and no request of a mismatching
+       compare (either core's word) on ``sys_req``. The rows
+       ``ls_n1_inject_real`` and ``ls_n4_inject_real`` run it with N = 1 and
+       N = 4.
    * - ``ls_ls3_queue_upset``
      - a stored entry at positions 0 to 2 with at least two entries behind it,
        then 30% ready: none of them reaches the system, before or after the

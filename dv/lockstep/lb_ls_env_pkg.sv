@@ -578,6 +578,7 @@ package lb_ls_env_pkg;
       model.chk_force_mask[bit_index] = 1'b1;
       model.chk_force_value[bit_index] = value;
       model.chk_cmp[bit_index] = value;
+      model.chk_real[bit_index] = value;
     endfunction
 
     function void free_chk_word(int unsigned bit_index);

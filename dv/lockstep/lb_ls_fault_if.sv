@@ -66,6 +66,11 @@ interface lb_ls_fault_if;
     lb_ls_tb_top.dut.u_lockstep.u_queue.side_q <= lb_ls_tb_top.dut.u_lockstep.u_queue.side_q ^ (BIT << bit_index);
   endtask
 
+  // Registered group flags of the compare
+  function automatic logic [31:0] compare_flags();
+    return 32'(lb_ls_tb_top.dut.u_lockstep.u_cmp.flags);
+  endfunction
+
   function automatic int unsigned read_addr();
     return int'(lb_ls_tb_top.dut.u_lockstep.u_queue.read_addr);
   endfunction

@@ -79,6 +79,8 @@ package lb_ls_model_pkg;
     bit                      accept_pipe                   [MAX_DELAY+1];
     word_t                   chk_cmp;
     bit                      chk_known;
+    word_t                   chk_real;
+    bit                      chk_injected;
     word_t                   word_cmp;
     bit                      word_known;
     bit                      accept_cmp;
@@ -197,6 +199,8 @@ package lb_ls_model_pkg;
       end
       chk_cmp = '0;
       chk_known = 1'b0;
+      chk_real = '0;
+      chk_injected = 1'b0;
       word_cmp = '0;
       word_known = 1'b0;
       accept_cmp = 1'b0;
@@ -586,10 +590,16 @@ package lb_ls_model_pkg;
       flags_known = main_known[delay] && chk_known;
       diff = main_pipe[delay] ^ chk_cmp ^ (extra_diff.exists(x) ? extra_diff[x] : '0);
       flags = group_flags(diff & ~diff_force_mask | diff_force_value & diff_force_mask);
+
+      // A real difference in the compare that an injection flips keeps its own groups,
+      // even on the injected bit, where the flip alone would cancel it
+      if (chk_injected) flags |= group_flags(main_pipe[delay] ^ chk_real);
       word_cmp = chk_cmp;
       word_known = chk_known;
       accept_cmp = accept_pipe[delay];
       chk_cmp = (chk_word ^ flip) & ~chk_force_mask | chk_force_value & chk_force_mask;
+      chk_real = chk_word & ~chk_force_mask | chk_force_value & chk_force_mask;
+      chk_injected = inject_flip != '0;
       chk_known = 1'b1;
       for (int unsigned s = delay; s > 0; s--) begin
         main_pipe[s]   = main_pipe[s-1];

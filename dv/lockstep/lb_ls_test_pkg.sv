@@ -20,6 +20,7 @@ package lb_ls_test_pkg;
   `include "fault_inject.svh"
   `include "selftest_fail.svh"
   `include "inject.svh"
+  `include "inject_real.svh"
   `include "ls3_queue_upset.svh"
   `include "ls4_queue_address.svh"
   `include "ls4_register_upset.svh"
@@ -82,6 +83,10 @@ package lb_ls_test_pkg;
       end
       "inject": begin
         lb_ls_inject test = new(vif, cfg);
+        return test;
+      end
+      "inject_real": begin
+        lb_ls_inject_real test = new(vif, cfg);
         return test;
       end
       "ls3_queue_upset": begin
