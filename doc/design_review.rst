@@ -448,8 +448,8 @@ through ordinary operation, limits, errors, resets and budgets. The budgets
 with a fall-through push, N + 4 queue entries for one request a cycle,
 ``max_outstanding`` of at least N + 4 plus the response latency, the error
 bound, and the compare and release paths at 600 MHz) came out without a
-fault. The rows marked LS are its findings. The row marked LR is a fault of
-the RTL that was seen at the ports of the built block.
+fault. The rows marked LS are its findings, except LS6, a fault of the RTL
+that was seen at the ports of the built block.
 
 .. list-table::
    :header-rows: 1
@@ -524,7 +524,7 @@ the RTL that was seen at the ports of the built block.
        reach the main core one cycle later and the checker N cycles after
        that), the assertions ``a_main_from_register`` and
        ``a_checker_delayed`` of ``lb_lockstep``
-   * - LR1
+   * - LS6
      - The main core drives bit 58 of an accepted request wrong, and an
        INJECT write on bit 58 flips that bit of the checker's copy in the
        cycle it reaches the compare. The flip cancels the real difference, so
