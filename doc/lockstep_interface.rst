@@ -446,7 +446,9 @@ Requests that meet
    * - a write of 1 to another sticky bit in the cycle it is set again
      - the bit stays set
    * - a real mismatch in the cycle flipped by an injection
-     - one mismatch, whose syndrome holds both groups
+     - one mismatch, whose syndrome holds the injected group and the groups
+       of the real difference. The flip never cancels a real difference on
+       the same bit, and the mismatching request is not handed to the system.
    * - a request accepted in cycle s, the cycle the reset request is seen
      - compared and handed to the system as usual, its response discarded
    * - a queue error in cycle b, the cycle the self-test starts
