@@ -219,15 +219,25 @@ module lb_jtag_bridge
       abandoned_q     <= 1'b0;
     end else begin
       unique case (tck_state_q)
+        // The update edge raises the request itself, because tck may stop in
+        // Run-Test/Idle right after it.
         TCK_IDLE: begin
           if (regacc_update) begin
-            tck_state_q     <= report_window ? TCK_ABANDON : TCK_WAIT;
             payload_valid_q <= 1'b1;
             read_data_q     <= '0;
+            if (report_window) begin
+              tck_state_q <= TCK_ABANDON;
+            end else if (acknowledge_seen) begin
+              tck_state_q <= TCK_WAIT;
+            end else begin
+              tck_state_q <= TCK_REQUEST;
+              request_q   <= 1'b1;
+            end
           end
         end
-        // The acknowledge of the last access may still be high after a TAP
-        // reset or while clk is stopped, and must fall first.
+        // The acknowledge of the last access can still be seen high when that
+        // access ended a few edges before the update, after a TAP reset, or
+        // while clk is stopped, and must fall first.
         TCK_WAIT: begin
           if (report_seen) begin
             tck_state_q <= TCK_ABANDON;
@@ -441,6 +451,25 @@ module lb_jtag_bridge
   endproperty
   a_request_held :
   assert property (p_request_held);
+
+  // The update edge raises the request, and TCK_WAIT holds it back only
+  // while the old acknowledge is seen high
+  property p_request_at_update;
+    @(posedge tck) disable iff (!trst_n || tap_reset)
+        !report_window && !acknowledge_seen
+        && (((tck_state_q == TCK_IDLE) && regacc_update) || (tck_state_q == TCK_WAIT))
+        |=> request_q;
+  endproperty
+  a_request_at_update :
+  assert property (p_request_at_update);
+
+  property p_wait_for_acknowledge;
+    @(posedge tck) disable iff (!trst_n) (tck_state_q == TCK_WAIT) |-> $past(
+        acknowledge_seen
+    );
+  endproperty
+  a_wait_for_acknowledge :
+  assert property (p_wait_for_acknowledge);
 
   property p_request_outside_report;
     @(posedge tck) disable iff (!trst_n) !request_q && !tap_reset ##1 request_q |-> $past(

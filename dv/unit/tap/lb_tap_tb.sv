@@ -819,6 +819,11 @@ module lb_tap_tb
         // Test-Logic-Reset through TMS, after a few cycles in Run-Test/Idle
         u_bfm.idle($urandom_range(0, 2));
         repeat (5) u_bfm.move(1'b1);
+      end else if (i % 4 == 0) begin
+        // Stepped across the first clk period after the update edge, where the
+        // request crosses, so that some resets drop it
+        #(CLK_PERIOD * (i / 4) / 8.0);
+        u_bfm.reset_by_trst($urandom_range(50, 4000) / 100.0);
       end else begin
         #(2 * TCK_PERIOD * $urandom_range(0, 99) / 100.0);
         u_bfm.reset_by_trst($urandom_range(50, 4000) / 100.0);
