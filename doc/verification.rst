@@ -651,9 +651,9 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
      - As ``jtag``.
      - The same harness without the wrapper, so both clocks are free, with
        any ratio and phase, from the reset of both domains. After a TAP
-       reset the next Update-DR comes more than a ``tck`` period after the
-       seventh ``clk`` edge, the specification's bound. It fails and is a
-       known issue (below).
+       reset the next Update-DR comes at the third ``tck`` edge after the
+       seventh ``clk`` edge or later, which is the specification's bound of
+       more than two ``tck`` periods. It fails and is a known issue (below).
 
 .. list-table::
    :header-rows: 1
@@ -766,13 +766,13 @@ only where the TAP waits in Pause-DR within the depth. Later TAP resets and IR s
 
 The reach was measured with reach assertions in a copy of the harness. At 10
 ``clk`` edges per ``tck`` period the first Update-DR is taken at step 40, its
-access reaches the ``lb_acc`` port at step 65, and the result reaches ``tck``
-at step 120. An access that was performed and then met a ``clk`` reset
+access reaches the ``lb_acc`` port at step 45, and the result reaches ``tck``
+at step 100. An access that was performed and then met a ``clk`` reset
 resolves later, because the report of the reset crosses to ``tck`` and back
-first. It reads RESULT 3 at step 180 at the earliest, and at step 216 when a
-``tck`` period is 12 ``clk`` periods, and at step 432 when it is 24.
+first. It reads RESULT 3 at step 160 at the earliest, and at step 192 when a
+``tck`` period is 12 ``clk`` periods, and at step 384 when it is 24.
 ``jtag_periodic`` runs to depth 264, ``jtag_periodic_24`` to depth 528 and
-``jtag`` to depth 220, which leaves two ``tck`` periods beyond those steps
+``jtag`` to depth 220, which leaves three ``tck`` periods beyond those steps
 for a reset that lands late in the access. ABC first merges equivalent flops
 (scorr) and retimes the model (dretime). SymbiYosys replays every trace on
 the model as read, without these reductions. Retiming can shift the step

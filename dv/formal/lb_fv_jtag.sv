@@ -163,8 +163,9 @@ module lb_fv_jtag
   end
 
   // lb_acc answers a valid access within two cycles, and after a TAP reset the
-  // next Update-DR comes more than a tck period after TAP_RESET_CLK_EDGES clk
-  // edges. The edge count wraps, which can only lengthen the wait. The reset counts may not wrap during an
+  // next Update-DR comes at the third tck edge after TAP_RESET_CLK_EDGES clk
+  // edges or later, more than two tck periods after them. The edge count wraps,
+  // which can only lengthen the wait. The reset counts may not wrap during an
   // access, so an access meets at most three clk resets.
   always_comb begin
     if (!started_tck && !START_IN_SCAN) assume (!trst_in);
