@@ -223,14 +223,23 @@ a reset.
 Register access from JTAG
 -------------------------
 
-``lb_tap`` holds a REGACC payload in ``tck`` flops and raises a request that
-``lb_jtag_bridge`` passes through ``lb_sync`` to ``clk``. The ``clk`` side takes
+``lb_jtag_bridge`` holds the REGACC payload of an update in ``tck`` flops and
+passes a request through ``lb_sync`` to ``clk``. The ``clk`` side takes
 the payload when it sees the request, waits for a cycle without an APB access
 phase, performs the access on ``lb_acc``'s second port and raises the
 acknowledge, which crosses back. The request falls and then the acknowledge,
-so one access is in flight at a time, which is all a JTAG scan can issue. An
-Update-DR that comes while the acknowledge of the access before it is still
-high waits in ``TCK_WAIT`` until it falls.
+so one access is in flight at a time, which is all a JTAG scan can issue.
+
+The edge that leaves Update-DR loads the payload and raises the request
+together, because a tester may stop ``tck`` in Run-Test/Idle right after it
+and an access must not wait for an edge that never comes. The payload needs no
+head start. ``clk`` copies it at least two ``clk`` periods after that edge,
+behind the request's synchronizer, and the one-``clk``-period bound on every
+crossing path (see Physical design) has settled it a period before. Only an
+update that comes while ``tck`` still sees the acknowledge of the access before
+it waits in ``TCK_WAIT`` until that falls. A scan meets this only when the
+access before ended in the last three edges before the update, and the request
+then rises at most three edges late.
 
 A ``clk``-domain reset needs its own handshake, because the access handshake
 alone cannot tell ``tck`` about it. Take an Update-DR in ``TCK_WAIT``: the

@@ -907,17 +907,29 @@ cleared copy. Test-Logic-Reset entered with ``tms`` does not touch the
 snapshot.
 
 REGACC carries [31:0] DATA, [41:32] ADDR (``paddr[11:2]``), [42] WRITE and
-[44:43] RESULT. Update-DR starts one access with WRITE, ADDR and DATA, unless an
-access is still in flight, in which case the update is ignored. The RESULT
-bits shifted in are ignored. Capture-DR loads RESULT, the WRITE and ADDR of the
-last access, and its read data (zero while busy, when refused or when
+[44:43] RESULT. Update-DR starts one access with WRITE, ADDR and DATA, unless
+the last access still reads as busy, in which case the update is ignored. The
+RESULT bits shifted in are ignored. Capture-DR loads RESULT, the WRITE and ADDR
+of the last access, and its read data (zero while busy, when refused or when
 abandoned), or the written data for a write. After a TAP reset the register
 captures zero. Every DR scan passes Update-DR, so each REGACC scan returns the
 result of the access before it and starts the next one (a read of ID is a
 harmless last access).
+
+The rising edge of ``tck`` that leaves Update-DR raises the request of the
+access, so the access is performed even when ``tck`` stops in Run-Test/Idle
+right after that edge. Below, an Update-DR comes at this edge. The request
+waits only while ``tck`` still sees the acknowledge of the access before it
+high, and then rises at most three rising edges of ``tck`` after the one that
+leaves Update-DR. A tester that stops ``tck`` after a scan whose capture read
+BUSY must give those three edges first. After a capture that read another
+result, the request rises at the edge that leaves Update-DR, unless the scan
+went from Capture-DR through Exit1-DR straight to Update-DR, in which case it
+can rise one edge later.
+
 While ``clk`` runs at least ten times faster than ``tck``, the next scan
-captures the result when the TAP stays in Run-Test/Idle for three ``tck`` cycles
-after Update-DR before it moves to Select-DR-Scan. Two cycles are enough only
+captures the result when the TAP stays in Run-Test/Idle for two ``tck`` cycles
+after Update-DR before it moves to Select-DR-Scan. One cycle is enough only
 when the acknowledge meets setup at the first ``tck`` edge after it rises, which
 a tester cannot count on.
 
@@ -939,20 +951,28 @@ a tester cannot count on.
        not performed
 
 An access crosses to ``clk`` by a four-phase handshake through ``lb_sync``
-flops. A JTAG write of CTRL with START set is a JTAG start, which ranks below
-POST and above APB. APB and JTAG accesses that meet in one ``clk`` cycle are
-served APB first, and the JTAG access completes in a later cycle. A JTAG access
-is only served in a cycle without an APB access phase, so an APB start and a
-JTAG start never reach the start arbitration together: when they meet, the APB
-start is taken and the JTAG start is then refused (RESULT 2).
+flops. It is served in the first ``clk`` cycle without an APB access phase from
+u + 4, where u is the ``clk`` cycle of the rising edge of ``tck`` that raises
+the request. On silicon the synchronizer can add one cycle to u + 4. For
+example, a request raised in cycle 100 is served in cycle 104, or in cycle 105
+when cycle 104 is an APB access phase. A JTAG write of CTRL with START set is a
+JTAG start, which ranks below POST and above APB. APB and JTAG accesses that
+meet in one ``clk`` cycle are served APB first, and the JTAG access completes in
+a later cycle. A JTAG access is only served in a cycle without an APB access
+phase, so an APB start and a JTAG start never reach the start arbitration
+together: when they meet, the APB start is taken and the JTAG start is then
+refused (RESULT 2).
 
 A reset of the ``clk`` domain raises a report, which passes through ``lb_sync``
 to ``tck`` and stays up until ``tck`` has answered it through ``lb_sync`` and
 the ``clk`` side, out of reset again, sees the request low. The ``clk`` side
 serves no request while its report is up. The access in flight when ``tck``
-sees the report, and every access whose Update-DR comes before ``tck`` has seen
-the report withdrawn, ends with RESULT 3 and is never performed. It reads as
-busy until then. ``tck`` sees the report withdrawn at most 8 ``tck`` periods
+sees the report ends with RESULT 3 and is never performed. An Update-DR is
+ignored while the last access reads as busy, an abandoned one included.
+Otherwise an Update-DR that comes before ``tck`` has seen the report withdrawn,
+or at the edge at which it sees that, starts an access that ends with RESULT 3
+and is never performed. Both read as busy until ``tck`` has seen the report
+withdrawn. ``tck`` sees the report withdrawn at most 8 ``tck`` periods
 plus 6 ``clk`` periods after ``rst_n`` falls, or 4 ``tck`` periods plus 6
 ``clk`` periods after it rises, whichever is later, and an Update-DR that comes
 at least one ``tck`` period after that is served as usual. For example, an
@@ -967,7 +987,7 @@ performs part of one. This relies on ``clk`` running. ``clk`` can still take a
 dropped request, and its payload, up to its third rising edge after the drop.
 It then performs the access and raises and drops the acknowledge by its seventh
 rising edge (``lb_acc`` serves it one cycle late when an APB setup phase is in
-the way). The next Update-DR must come more than one ``tck`` period after that
+the way). The next Update-DR must come more than two ``tck`` periods after that
 edge, or the new request can take this acknowledge as its own. A new access
 after a TAP reset needs an IR scan and a DR scan, about 60 ``tck`` periods, so
 at the ratio of ten the bound is far exceeded.

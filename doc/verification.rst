@@ -524,9 +524,9 @@ Two faults showed up once the model was on. On a copy of the design with the
 former STATUS crossing, one synchronizer per bit, ``status_poll`` passes with
 the model off and fails with it on (31 captures in 64 runs showed a mix of two
 cycles, such as DONE with LOCK but without FAIL). And the unit test ``tap``
-failed at the REGACC turnaround of two Run-Test/Idle cycles, because one
-missed setup on the acknowledge delays the result by one ``tck`` cycle, so the
-specification now asks for three. The field tests with the model on first
+fails with its REGACC turnaround cut to one Run-Test/Idle cycle, because one
+missed setup on the acknowledge delays the result by one ``tck`` cycle, which
+is why the specification asks for two. The field tests with the model on first
 stopped on an assertion of ``lb_pwr`` that expected the outputs safe two edges
 after the abort was sampled, one edge stricter than ABORT_BOUND. It now checks
 that edge only while the model is off, and a second assertion checks the

@@ -23,7 +23,7 @@ module lb_tap_tb
   localparam realtime CLK_PERIOD = 1.667;
   localparam realtime TCK_PERIOD = 37.3;
   // Cycles in Run-Test/Idle after Update-DR, the specification's minimum
-  localparam int IDLE_AFTER_UPDATE = 3;
+  localparam int IDLE_AFTER_UPDATE = 2;
   // Cycles in Run-Test/Idle after a short clk reset, so that the capture comes
   // more than 8 tck plus 6 clk periods after the reset started
   localparam int IDLE_AFTER_REPORT = 9;
