@@ -23,7 +23,7 @@ module lb_tap_tb
   localparam realtime CLK_PERIOD = 1.667;
   localparam realtime TCK_PERIOD = 37.3;
   // Cycles in Run-Test/Idle after Update-DR, the specification's minimum
-  localparam int IDLE_AFTER_UPDATE = 3;
+  localparam int IDLE_AFTER_UPDATE = 2;
   // Cycles in Run-Test/Idle after a short clk reset, so that the capture comes
   // more than 8 tck plus 6 clk periods after the reset started
   localparam int IDLE_AFTER_REPORT = 9;
@@ -819,6 +819,11 @@ module lb_tap_tb
         // Test-Logic-Reset through TMS, after a few cycles in Run-Test/Idle
         u_bfm.idle($urandom_range(0, 2));
         repeat (5) u_bfm.move(1'b1);
+      end else if (i % 4 == 0) begin
+        // Stepped across the first clk period after the update edge, where the
+        // request crosses, so that some resets drop it
+        #(CLK_PERIOD * (i / 4) / 8.0);
+        u_bfm.reset_by_trst($urandom_range(50, 4000) / 100.0);
       end else begin
         #(2 * TCK_PERIOD * $urandom_range(0, 99) / 100.0);
         u_bfm.reset_by_trst($urandom_range(50, 4000) / 100.0);
