@@ -513,10 +513,20 @@ seeds.
    * - ``_meta`` tests
      - ``pmu_cases``, ``abort_sweep``, ``abort_run``, ``lock_cases``,
        ``reset_cases``, ``reset_cases_post``, ``tap``, ``tap_states``,
-       ``regacc``, ``jtag_start`` and ``status_poll`` again, with the
+       ``regacc``, ``jtag_start``, ``status_poll`` and ``jtag_stopped_tck``
+       again, with the
        metastability model of ``lb_sync`` on (``+lb_sync_random``)
    * - ``jtag_ends``
      - JTAG starts that fail, pass, are aborted, time out and are refused
+   * - ``jtag_stopped_tck``
+     - REGACC writes, reads and a JTAG start on the build with POST, each with
+       ``tck`` stopped low after the edge that leaves Update-DR. APB transfers
+       placed from that edge check that every access is served in the first
+       ``clk`` cycle without an APB access phase from u + 4 (u + 5 allowed with
+       the metastability model on), also with access phases or a setup phase
+       in that window, and for a second update after the three Run-Test/Idle
+       cycles that let the next capture hold the first result, by a full scan
+       and by Capture-DR straight to Update-DR
 
 With the metastability model off, every synchronizer in simulation takes
 exactly two edges, and a crossing that is only correct at that latency passes.
@@ -2237,6 +2247,13 @@ Known issues
    * - chain outputs not observed by the grader
      - Only the scan cells are observed, so faults on the output gating behind
        the last cell of a chain count as undetected.
+   * - ``jtag_stopped_tck`` fails
+     - A REGACC update is served about four ``clk`` cycles after the ``tck``
+       edge that follows the one leaving Update-DR, one ``tck`` period later
+       than the specification says. With ``tck`` stopped in Run-Test/Idle after
+       the update, the write, read or JTAG start is not performed until ``tck``
+       runs again (GOLDEN_LO[5] still reads its old value 10,000 cycles after
+       the update). ``jtag_stopped_tck_meta`` fails in the same way.
    * - ``jtag`` undecided
      - With ``tck`` free (any pause, at least 10 ``clk`` edges a period) the
        bounded proof had no result for depth 185 after 900 s (``make formal

@@ -36,6 +36,12 @@ module lb_mfg_jtag_bfm
   event            update_dr_entered;
   event            update_ir_entered;
 
+  // The edge that leaves Update-DR, at which a REGACC update takes effect
+  event            update_dr_left;
+
+  // Set by a test to stop tck low after its next falling edge, cleared to restart it
+  bit              hold_low = 1'b0;
+
   function automatic void error(string text);
     errors++;
     if (errors <= 50) $display("%0t: JTAG ERROR %s", $realtime, text);
@@ -80,6 +86,7 @@ module lb_mfg_jtag_bfm
       #(HALF_PERIOD);
       tck = 1'b0;
       #(HALF_PERIOD);
+      wait (!hold_low);
     end
   end
 
@@ -96,6 +103,7 @@ module lb_mfg_jtag_bfm
     if (!trst_n) begin
       state = TEST_LOGIC_RESET;
     end else begin
+      if (state == UPDATE_DR)->update_dr_left;
       state = next_state(state, tms);
       if (state == EXIT1_DR)->exit1_dr_entered;
       if (state == UPDATE_DR)->update_dr_entered;
@@ -263,6 +271,15 @@ module lb_mfg_jtag_bfm
     run_sequence(n + 2, mode, bits, sampled);
     captured = '0;
     for (int i = 0; i < int'(length); i++) captured[i] = sampled[position[i]];
+    if (check_scan_end) expect_state(RUN_TEST_IDLE);
+  endtask
+
+  // From Run-Test/Idle through Capture-DR straight to Exit1-DR and Update-DR, so the update
+  // takes what was captured
+  task automatic dr_capture_update();
+    logic [MAX_SEQUENCE-1:0] sampled;
+    expect_state(RUN_TEST_IDLE);
+    run_sequence(5, MAX_SEQUENCE'(5'b01101), '0, sampled);
     if (check_scan_end) expect_state(RUN_TEST_IDLE);
   endtask
 

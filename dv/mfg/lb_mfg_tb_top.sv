@@ -19,6 +19,9 @@ module lb_mfg_tb_top;
   logic                                                  reset_applied;
 
   apb_req_t                                              apb_req;
+  apb_req_t                                              apb_bfm_req;
+  apb_req_t                                              apb_direct_req;
+  logic                                                  apb_direct;
   apb_rsp_t                                              apb_rsp;
   logic                                                  irq;
   logic                                                  pmu_req;
@@ -58,7 +61,12 @@ module lb_mfg_tb_top;
   initial begin
     rst_n = 1'b1;
     reset_applied = 1'b0;
+    apb_direct = 1'b0;
+    apb_direct_req = '0;
   end
+
+  // A test can drive APB itself, for access phases back to back
+  assign apb_req = apb_direct ? apb_direct_req : apb_bfm_req;
 
   // Design
   assign cut_rsp.half_phase = half_phase;
@@ -107,7 +115,7 @@ module lb_mfg_tb_top;
   lb_tb_apb_bfm u_apb (
       .clk       (clk),
       .edge_count(edge_count),
-      .apb_req   (apb_req),
+      .apb_req   (apb_bfm_req),
       .apb_rsp   (apb_rsp)
   );
 
@@ -248,6 +256,7 @@ module lb_mfg_tb_top;
     `include "mode_switch.svh"
     `include "status_poll.svh"
     `include "jtag_ends.svh"
+    `include "jtag_stopped_tck.svh"
   endclass
 
   lb_mfg_tests tests;
@@ -291,6 +300,7 @@ module lb_mfg_tb_top;
       "mode_switch": tests.mode_switch();
       "status_poll": tests.status_poll();
       "jtag_ends": tests.jtag_ends();
+      "jtag_stopped_tck": tests.jtag_stopped_tck();
       default: sb.error(edge_count, $sformatf("unknown test %s", name));
     endcase
     finish_test();
