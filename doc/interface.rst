@@ -957,7 +957,8 @@ REGACC carries [31:0] DATA, [41:32] ADDR (``paddr[11:2]``), [42] WRITE and
 the last access still reads as busy, in which case the update is ignored. The
 RESULT bits shifted in are ignored. Capture-DR loads RESULT, the WRITE and ADDR
 of the last access, and its read data (zero while busy, when refused or when
-abandoned), or the written data for a write. After a TAP reset the register
+abandoned), or the written data for a write, also while busy or when refused.
+After a TAP reset the register
 captures zero. Every DR scan passes Update-DR, so each REGACC scan returns the
 result of the access before it and starts the next one (a read of ID is a
 harmless last access).
@@ -1032,8 +1033,7 @@ already crossed to ``clk`` to complete, or drops one that has not, but never
 performs part of one. This relies on ``clk`` running. ``clk`` can still take a
 dropped request, and its payload, up to its third rising edge after the drop.
 It then performs the access and raises and drops the acknowledge by its seventh
-rising edge (``lb_acc`` serves it one cycle late when an APB setup phase is in
-the way). The next Update-DR must come more than two ``tck`` periods after that
+rising edge (one cycle later when that cycle is an APB access phase). The next Update-DR must come more than two ``tck`` periods after that
 edge, or the new request can take this acknowledge as its own. A new access
 after a TAP reset needs an IR scan and a DR scan, about 60 ``tck`` periods, so
 at the ratio of ten the bound is far exceeded.
