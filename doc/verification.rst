@@ -2247,13 +2247,6 @@ Known issues
    * - chain outputs not observed by the grader
      - Only the scan cells are observed, so faults on the output gating behind
        the last cell of a chain count as undetected.
-   * - ``jtag_stopped_tck`` fails
-     - A REGACC update is served about four ``clk`` cycles after the ``tck``
-       edge that follows the one leaving Update-DR, one ``tck`` period later
-       than the specification says. With ``tck`` stopped in Run-Test/Idle after
-       the update, the write, read or JTAG start is not performed until ``tck``
-       runs again (GOLDEN_LO[5] still reads its old value 10,000 cycles after
-       the update). ``jtag_stopped_tck_meta`` fails in the same way.
    * - ``jtag`` undecided
      - With ``tck`` free (any pause, at least 10 ``clk`` edges a period) the
        bounded proof had no result for depth 185 after 900 s (``make formal

@@ -387,11 +387,6 @@ split of the undetected faults.
   denominator, and the test coverage is a lower bound.
 - The grader observes only the scan cells, so faults on the output gating
   behind the last cell of a chain count as undetected.
-- `jtag_stopped_tck` and `jtag_stopped_tck_meta` fail. A REGACC update is
-  served one `tck` period later than the specification says, after the edge
-  that follows the one leaving Update-DR, so with `tck` stopped in
-  Run-Test/Idle after an update the access is not performed until `tck` runs
-  again.
 - The `jtag` proof, with `tck` free, is undecided within the 300 s that CI
   gives a proof (no result for depth 185 after 900 s in
   `make formal PROOFS=jtag FORMAL_TIMEOUT=900`), so CI reports it apart.
