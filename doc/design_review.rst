@@ -8,7 +8,7 @@ fix and the test or run that covers it now. A second review of the plan added
 the rows marked R, and a review of the manufacturing RTL and the constraints
 the rows marked V. The rows marked J are faults of the JTAG bridge that its
 proofs and its reset cases, worked through by hand, showed after the RTL was
-written. The row marked T was found by a test against the
+written, and J5 one that was seen at the ports of the built block. The row marked T was found by a test against the
 specification. The rows marked S record the changes of the CUT model's scan
 stitching, each with the case that it answers.
 
@@ -248,8 +248,10 @@ stitching, each with the case that it answers.
      - low (a new access needs an IR and a DR scan, about 60 ``tck`` periods)
      - None in the RTL, because a dropped request that has crossed must still
        complete, and its payload must stay until ``clk``'s third edge in any
-       design with a two-flop synchronizer. The specification now states the
-       seven edges and the ``tck`` period after them.
+       design with a two-flop synchronizer. The specification states the
+       seven edges and the two ``tck`` periods after them that the next
+       Update-DR must wait, because the request now rises at the update
+       edge itself.
      - Not covered below the ratio of ten, because ``jtag_any_ratio``, which
        assumes the bound, fails first on the RESULT 3 bound of the ``clk``
        reset report, which assumes the specification's ratio. In ``jtag`` and
@@ -264,6 +266,23 @@ stitching, each with the case that it answers.
      - Follows from J1: ``clk`` no longer answers a request after a reset, so
        every acknowledge belongs to an access that ``clk`` performed.
      - Not covered: ``jtag_any_ratio`` fails first on the RESULT 3 bound.
+   * - J5
+     - A REGACC write of GOLDEN_LO[5] is shifted in, and one rising edge of
+       ``tck`` takes the TAP from Update-DR into Run-Test/Idle, where ``tck``
+       stops. The update edge only moved the bridge into a wait state, and
+       the request rose at the next edge even with the old acknowledge low,
+       so the write was never performed while ``tck`` stayed stopped. With
+       ``tck`` running every access started one ``tck`` period late.
+     - high
+     - The edge that leaves Update-DR loads the payload and raises the
+       request whenever the old acknowledge is seen low and no ``clk`` reset
+       report is up. Only an acknowledge still seen high makes the request
+       wait, for at most three edges, which the specification gives.
+     - ``jtag_stopped_tck`` and ``jtag_stopped_tck_meta`` (writes, reads and
+       a JTAG start with ``tck`` stopped after the update edge, served in the
+       cycle the specification gives), the assertions
+       ``a_request_at_update`` and ``a_wait_for_acknowledge`` of
+       ``lb_jtag_bridge``
    * - T1
      - The text on the CUT release after a reset gave no exact cycle for an
        EXIT write during the release, nor for a phase that starts again after
