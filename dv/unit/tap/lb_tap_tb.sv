@@ -1081,7 +1081,7 @@ module lb_tap_tb
       regacc(1'b0, A_ID, '0, "before a reset ahead of the request");
       regacc_scan(1'b1, addr, data, captured);
       check(captured === expect_next, "capture before a reset ahead of the request");
-      // Reset and release both fall before the next tck edge would raise the request
+      // Reset and release both come right after the update edge, with the request already up
       #(0.5 + 0.25 * $urandom_range(0, 20));
       clk_reset($urandom_range(1, 3));
       u_bfm.idle(IDLE_AFTER_REPORT);
