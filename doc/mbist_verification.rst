@@ -967,19 +967,15 @@ the cell count and the area (3,772 µm² of the total).
    * - figure
      - value
    * - cells (three macros included)
-     - 23,733
+     - 23,687
    * - area
-     - 7,066 µm²
+     - 7,081 µm²
    * - worst setup slack at WC
-     - +440 ps (``apb_req`` PENABLE to ``apb_rsp`` PRDATA)
-   * - worst flop-to-flop setup slack at WC
-     - +801 ps (collar 0 access stage to its spare-row flops)
+     - +356 ps (``apb_req`` PWDATA to ``apb_rsp`` PSLVERR)
    * - worst hold slack at BC
-     - −7 ps (``start`` to its edge-detect flop)
+     - +12 ps
 
-Hold is only indicative before clock tree synthesis. The one path that misses it
-runs from an input with zero minimum delay straight into a flop, and hold repair
-after clock tree synthesis pads it. The only unconstrained endpoint is PREADY
+Hold is only indicative before clock tree synthesis. The only unconstrained endpoint is PREADY
 (``apb_rsp[1]``), which follows ``rst_n`` and is timed once the reset paths are
 (see below).
 
@@ -1107,7 +1103,7 @@ control output (``busy``, ``irq``, ``apb_rsp`` and each port's ``ready`` and
    * - test
      - result
    * - POST with repair and traffic (Verilator)
-     - pass, 7,197 writes and 4,762 reads checked
+     - pass, 7,220 writes and 4,698 reads checked
    * - reset from X (Icarus)
      - pass, 1,005 cycles checked, none with an unknown control output
 

@@ -2160,10 +2160,10 @@ result. Slack after routing is taken with the extracted parasitics, at the slow
      - ``lb_mfg``
    * - cells, area after synthesis (``make synth``)
      - 19,121, 2,640 µm²
-     - 22,794, 3,268 µm²
+     - 22,931, 3,277 µm²
    * - worst setup slack before placement, WC (``make synth``)
      - +412 ps
-     - +417 ps
+     - +404 ps
    * - layout stage reached (``make pnr``)
      - routed, ``syn/pnr_report.tcl`` passes
      - routed, ``syn/pnr_report.tcl`` passes

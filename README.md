@@ -330,7 +330,7 @@ candidates that were measured.
 | logic BIST formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window full (k-induction, k = 8), JTAG access with a periodic `tck` of 10 to 12 `clk` periods (depth 264) and of 24 (depth 528). JTAG access with a free `tck` is undecided within CI's 300 s, and with both clocks free it fails on the specification's RESULT 3 bound when the clock ratio changes within a reset report (both known issues) | every proof decided and passing | `make formal` |
 | logic BIST deliberate test bugs (mutants) | 30 drawn: 24 killed, 4 proved equivalent by eqy, 2 waived | at most 2 waived | `make mutants` |
 | `lb_field` synthesis on ASAP7, 600 MHz, before placement | 19,121 cells, 2,640 µm², worst setup slack +412 ps at the slow corner | no negative slack | `make synth` |
-| `lb_mfg` synthesis, same, with `tck` at 25 MHz | 22,794 cells, 3,268 µm², worst setup slack +417 ps at the slow corner | no negative slack | `make synth` |
+| `lb_mfg` synthesis, same, with `tck` at 25 MHz | 22,931 cells, 3,277 µm², worst setup slack +404 ps at the slow corner | no negative slack | `make synth` |
 | `lb_field` layout on ASAP7, 600 MHz, slow (WC) and fast (BC) corners | routed: 19,933 cells, 2,800 µm², every net routed, 0 router DRC violations, worst setup slack +30.4 ps (WC) and +376.6 ps (BC), worst hold slack +61.7 ps (WC) and +27.9 ps (BC) | every net routed, no DRC violation, no negative slack | `make pnr` |
 | `lb_mfg` layout, same, `tck` 25 MHz | routed: 23,725 cells, 3,463 µm², every net routed, 0 router DRC violations, worst setup slack +15.0 ps (WC) and +364.7 ps (BC), worst hold slack +59.6 ps (WC) and +23.2 ps (BC) | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_field`, POST on the CUT model against the reference model | 2 intervals, both signatures bit for bit, every CUT control in every cycle (1,076,251 cycles) | bit for bit | `make gls` |
@@ -341,9 +341,9 @@ candidates that were measured.
 | cover points of the memory BIST test plan | 49 of 49 hit | every one | `make coverage` |
 | memory BIST formal proofs | remap and functional port full (PDR); analysis covers its fails bounded at depth 32; run length bounded at depth 58 (fixed program) and 36 (free program) | every proof decided and passing | `make formal` |
 | memory BIST deliberate test bugs (mutants) | 30 drawn for the block, all joined: 24 killed, 4 proved equivalent by eqy (m39, m45, m63, m64), 2 waived (m61, m62). The 11 analysis unit rows were run with `scripts/mutants.py run` (10 killed, m64 proved equivalent in 2,491 s on the loaded machine), the others in the last `.ci/run` of the block | at most 2 waived | `make mutants` |
-| `lb_mbist_top` synthesis on ASAP7, 600 MHz, before placement | 23,733 cells (three macros included), 7,066 µm² (3,772 of them macros), worst setup slack +440 ps at the slow corner | no negative slack | `make synth` |
+| `lb_mbist_top` synthesis on ASAP7, 600 MHz, before placement | 23,687 cells (three macros included), 7,081 µm² (3,772 of them macros), worst setup slack +356 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mbist_top` layout, slow and fast corners | not finished: the last attempt, on the final RTL, met setup (+0.39 ps at WC) and hold after clock tree synthesis and setup after global routing (+11.25 ps), and was stopped for time in the second iteration of detailed routing with 4,783 violations left | every net routed, no DRC violation, no negative slack | `make pnr` |
-| synthesized `lb_mbist_top`, POST with a repairable fault map, then functional traffic | repaired and verified (memory 1: spare row 0 for row 40, spare IO 0 for column 5), 26,562 cycles as the formula gives, 7,197 writes and 4,762 reads all correct | correct | `make gls` |
+| synthesized `lb_mbist_top`, POST with a repairable fault map, then functional traffic | repaired and verified (memory 1: spare row 0 for row 40, spare IO 0 for column 5), 26,562 cycles as the formula gives, 7,220 writes and 4,698 reads all correct | correct | `make gls` |
 | synthesized `lb_mbist_top` started from X (Icarus) | every control output known from the reset on (1,005 cycles) | known | `make gls` |
 | lockstep release latency and throughput, default configuration | every request released N + 3 = 5 cycles after its acceptance with an empty queue, one request a cycle sustained with a ready system, also at N = 1 and N = 4, 8- and 32-bit groups and the smallest queue (Q = 6) | exactly | `make test TESTS="ls_full_rate ls_n1_full_rate ls_n4_full_rate ls_g8_full_rate ls_g32_full_rate ls_q6_full_rate"` |
 | lockstep self-test length | `main_rst_n` high W + 5 = 83 cycles after the fall of a core reset request and N + W + 5 = 85 cycles after the release of `rst_n`, a one-cycle request as the specification's start rule gives | exactly | `make test TESTS="ls_selftest_length ls_ls2_selftest_start"` |
