@@ -461,6 +461,14 @@ split of the undetected faults.
   which its reset block and its clock block both clear). Most are scoreboard
   and model state that the test thread and a monitor write at different
   phases of the cycle, or start-up values written just after time zero.
+  The tests added since (`jtag_stopped_tck`, `mb_take_reset`, the lockstep
+  `inject_real` tests and the changed `tap` sweep) write 107 variables, whose
+  writers were read in the same way. None uses a non-blocking assignment, and
+  the multi-writer ones are increments or writes at different phases of the
+  cycle. The first TAP reset of each group in the `tap` unit test's sweep
+  lowers `trst_n` in the time step of the `tck` edge that leaves Update-DR, a
+  race with the design that the test tolerates, because it accepts either
+  outcome.
 - `.ci/run` has not been measured on two cores since the memory BIST and the
   lockstep comparator joined it (the last two-core figure, 3,656 s, is of the
   logic BIST alone). Its last run took 4,504 s on 8 shared cores and used
