@@ -421,13 +421,28 @@ of every storage entry.
 These figures are from ``syn/report.tcl`` after ``make synth`` with the flow's
 ``NUM_CORES`` at 2.
 
-The first ``make pnr-lb_lockstep_top``, on two threads of a machine shared
-with other layout runs and the fault grading, met hold after clock tree
-synthesis with 1,314 hold buffers (7.8% more area, because the input minimum
-delays of 30 ps credit none of the neighbours' clock insertion delay) at a
-worst setup slack of +124.4 ps, and setup after global routing at +89.5 ps. It
-was stopped for time at 90% of the first iteration of detailed routing, with
-1,151 violations, so no routed figures are given.
+``make pnr-lb_lockstep_top`` routes the block clean at both corners. Hold
+repair after clock tree synthesis adds 1,412 hold buffers, because the input
+minimum delays of 30 ps credit none of the neighbours' clock insertion delay,
+and syn/pnr_report.tcl reads the routed result with the extracted parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells, area
+     - 8,838, 1,281.2 µm²
+   * - worst setup slack
+     - +69.0 ps at WC, +407.4 ps at BC
+   * - worst hold slack
+     - +30.9 ps at WC, +19.7 ps at BC
+   * - router DRC violations, unrouted nets
+     - 0, 0
+   * - unconstrained endpoints (``check_setup``)
+     - none
+   * - threads, wall time
+     - 2, 37 min, on a machine shared with two other layout runs
 
 Physical design constraints
 ---------------------------

@@ -353,7 +353,7 @@ candidates that were measured.
 | lockstep formal proofs | release only after the checker's equal request, in-order release of a chosen request, credit and open counts within Q and `max_outstanding`, error pair in cycle t + N + 3 and rails complementary, cores released only after a passed walk: full (PDR). No overtaking of a pair of requests: bounded at depth 25. Each with its concurrent twin (`ls_fv_twins`) | every proof decided and passing | `make formal` |
 | lockstep deliberate test bugs (mutants) | 30 drawn, all joined: 28 killed, 1 proved equivalent by eqy (m88), 1 waived (m75) | at most 2 waived | `make mutants` |
 | `lb_lockstep_top` synthesis on ASAP7, 600 MHz, before placement | 6,524 cells (1,646 flops), 1,096.6 µm², worst setup slack +264.3 ps at the slow corner | no negative slack | `make synth` |
-| `lb_lockstep_top` layout, slow and fast corners | not finished: the first attempt met hold after clock tree synthesis (1,314 hold buffers, +7.8% area, setup +124.4 ps) and setup after global routing (+89.5 ps), and was stopped for time in the first iteration of detailed routing (1,151 violations at 90%, after 50 minutes on two threads of a loaded machine) | every net routed, no DRC violation, no negative slack | `make pnr` |
+| `lb_lockstep_top` layout, slow and fast corners | routed: 8,838 cells (1,412 of them hold buffers), 1,281 µm², every net routed, 0 router DRC violations, worst setup slack +69.0 ps (WC) and +407.4 ps (BC), worst hold slack +30.9 ps (WC) and +19.7 ps (BC) | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_lockstep_top`, self-test, traffic and a mismatch (Verilator) | `main_rst_n` at r + 85, 400 full-rate requests each handed over in 5 cycles, a mismatch on the pair in t + 5 with the 4 requests from it on dropped, STATUS, SYNDROME and COUNT as specified (3,867 cycles, 27,590 checks) | correct | `make gls` |
 | synthesized `lb_lockstep_top` started from X (Icarus) | every control output known from the reset on (3,003 cycles, 2 core releases) | known | `make gls` |
 | `.ci/run` from a fresh clone with an empty HOME | 4,504 s on 8 cores shared with two layout runs and the full fault grading (load average 12 to 25): 197 passed, 0 failed (test 1,365 s with 105 tests, formal 806 s, mutants 2,280 s with 85 counted and 5 waived). It used 20,905 s of CPU (user and system), so on two cores it would take at least 10,450 s. Not measured on two cores | well inside two hours on two cores, aim half an hour | `.ci/run` |
