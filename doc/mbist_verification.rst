@@ -1042,21 +1042,33 @@ has four levels on ``rst_n``.
 Layout status
 ~~~~~~~~~~~~~
 
-``make pnr-lb_mbist_top`` has not yet completed a routed layout, so no routed
-figures are given here and ``pnr_report.tcl`` has not run on this block. No
-attempt has failed a step so far. Every attempt since the second was stopped
-for time, on a machine shared with other layout runs, the fault grading and
-CI runs.
+``make pnr-lb_mbist_top`` routes the block clean at both corners on the final
+RTL, with the free bit of the test bus. ``syn/pnr_report.tcl`` reads the routed
+result with the extracted parasitics and finds no unconstrained endpoint.
 
-The last attempt ran on the final RTL, with the one-hot bus bits and the
-release synchronizer of the collars, on 4 cores. After clock tree synthesis
-setup repair left +0.39 ps of worst setup slack at WC and hold repair met hold
-with 533 buffers. After global routing the worst setup slack was +11.25 ps with
-no negative slack. Detailed routing was stopped in its second iteration with
-4,783 violations left, after about 80 minutes. An attempt before it, on the
-RTL before the crossing fix, met hold after clock tree synthesis (567 hold
-buffers, setup +27.5 ps) and was stopped in detailed routing to free the
-machine for the final RTL.
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - standard cells, area (macros apart)
+     - 27,312, 3,635.4 µm²
+   * - hold buffers added after clock tree synthesis
+     - 585
+   * - worst setup slack
+     - +59.1 ps at WC, +351.2 ps at BC
+   * - worst hold slack
+     - +35.7 ps at WC, +18.6 ps at BC
+   * - router DRC violations, unrouted nets
+     - 0, 0
+   * - cores, wall time
+     - 4, 64 min (detailed routing 34 min, from 6,981 violations after its
+       first iteration to none after its fifth), on a machine shared with two
+       other layout runs and simulations
+
+Earlier attempts were stopped for time in detailed routing, on a machine
+shared with the fault grading and CI runs, after meeting setup and hold after
+clock tree synthesis and setup after global routing.
 
 The first attempt placed the three macros and the cells and reached clock tree
 synthesis, where setup repair reached +3 ps at WC with the reset chain as the
@@ -1150,7 +1162,3 @@ Known issues
        simulation cannot show either. Apart from the elaboration check that
        every collar synchronizer takes one controller flop output, there is
        no reset-domain crossing check of the two resets by a tool.
-   * - layout
-     - No routed layout yet (see Layout). The last attempt, on the final RTL,
-       met setup and hold after clock tree synthesis and setup after global
-       routing (+11.25 ps), and was stopped for time in detailed routing.

@@ -342,7 +342,7 @@ candidates that were measured.
 | memory BIST formal proofs | remap and functional port full (PDR); analysis covers its fails bounded at depth 32; run length bounded at depth 58 (fixed program) and 36 (free program) | every proof decided and passing | `make formal` |
 | memory BIST deliberate test bugs (mutants) | 30 drawn for the block, all joined: 24 killed, 4 proved equivalent by eqy (m39, m45, m63, m64), 2 waived (m61, m62). The 11 analysis unit rows were run with `scripts/mutants.py run` (10 killed, m64 proved equivalent in 2,491 s on the loaded machine), the others in the last `.ci/run` of the block | at most 2 waived | `make mutants` |
 | `lb_mbist_top` synthesis on ASAP7, 600 MHz, before placement | 23,687 cells (three macros included), 7,081 µm² (3,772 of them macros), worst setup slack +356 ps at the slow corner | no negative slack | `make synth` |
-| `lb_mbist_top` layout, slow and fast corners | not finished: the last attempt, on the final RTL, met setup (+0.39 ps at WC) and hold after clock tree synthesis and setup after global routing (+11.25 ps), and was stopped for time in the second iteration of detailed routing with 4,783 violations left | every net routed, no DRC violation, no negative slack | `make pnr` |
+| `lb_mbist_top` layout, slow and fast corners | routed: 27,312 standard cells and the three macros, 3,635 µm² of standard cells, every net routed, 0 router DRC violations, worst setup slack +59.1 ps (WC) and +351.2 ps (BC), worst hold slack +35.7 ps (WC) and +18.6 ps (BC) | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_mbist_top`, POST with a repairable fault map, then functional traffic | repaired and verified (memory 1: spare row 0 for row 40, spare IO 0 for column 5), 26,562 cycles as the formula gives, 7,220 writes and 4,698 reads all correct | correct | `make gls` |
 | synthesized `lb_mbist_top` started from X (Icarus) | every control output known from the reset on (1,005 cycles) | known | `make gls` |
 | lockstep release latency and throughput, default configuration | every request released N + 3 = 5 cycles after its acceptance with an empty queue, one request a cycle sustained with a ready system, also at N = 1 and N = 4, 8- and 32-bit groups and the smallest queue (Q = 6) | exactly | `make test TESTS="ls_full_rate ls_n1_full_rate ls_n4_full_rate ls_g8_full_rate ls_g32_full_rate ls_q6_full_rate"` |
@@ -424,15 +424,9 @@ split of the undetected faults.
 - The gate-level POSTs in Verilator use behavioural models of the ASAP7 flops
   and latch, because Verilator runs the library's UDP models with a race
   between flops. The Icarus reset tests use the library's own models.
-- Neither the layout of `lb_mbist_top` nor that of `lb_lockstep_top`
-  (`make pnr`) is finished. Both met setup and hold after clock tree synthesis
-  and setup after global routing, and both were stopped for time in detailed
-  routing on a machine shared with the fault grading and CI runs
-  (`lb_mbist_top` on the final RTL with 4,783 violations left in the second
-  iteration, `lb_lockstep_top` with 1,151 at 90% of the first). No step has
-  failed, and the routed DRC and hold at the fast corner are unchecked. The
-  lockstep block's input minimum delays credit none of the neighbours' clock
-  insertion delay, so hold repair added 1,314 buffers.
+- The lockstep block's input minimum delays credit none of the neighbours'
+  clock insertion delay, so hold repair adds 1,412 buffers (16% of its routed
+  cells).
 - The memory BIST's analysis and run-length proofs are bounded (depths 32,
   58 and 36), and the run-length proof with a fixed program completes only
   runs without a verify pass within its depth.
