@@ -1,7 +1,9 @@
 # Equivalence of a mutated lb_mbist_bira (gate, this tree) with the clean copy
 # (gold, ../base), run by make mutants in the mutant's copy. The spare row slots
 # are left unmatched, so that PDR proves that the reset value of a slot rank
-# never reaches the record. Grouping the nets keeps the partitions few.
+# never reaches the record. Each signal gets one partition for all its bits, so
+# PDR sees the slots only in the partitions that read them. One partition of the
+# whole unit takes PDR over 20 minutes.
 
 [gold]
 read_slang -D SYNTHESIS ../base/rtl/lb_mbist_pkg.sv ../base/rtl/lb_mbist_bira_sub.sv ../base/rtl/lb_mbist_bira.sv --top lb_mbist_bira
@@ -15,7 +17,7 @@ prep -top lb_mbist_bira
 gold-nomatch slot_good,slot_rank
 
 [collect lb_mbist_bira]
-group *
+group * \1
 
 [strategy pdr]
 use sby
