@@ -63,6 +63,7 @@ class Result:
     reason: str = ""
     seconds: float = 0.0
     log: Path = None
+    cpu: float = 0.0
 
 
 def cores():
@@ -98,28 +99,41 @@ def parse_list(path):
 
 
 def run_command(command, cwd, env, timeout, log):
-    """Run in a process group of its own, kill the group on a time-out."""
+    """Run in a process group of its own, kill the group on a time-out. Gives the exit code,
+    whether it timed out, and the wall-clock and CPU seconds (user and system, of the
+    command and every process that it waited for)."""
     start = time.monotonic()
     with open(log, "w", encoding="utf-8", errors="replace") as handle:
         process = subprocess.Popen(command, cwd=cwd, env=env, stdin=subprocess.DEVNULL,
                                    stdout=handle, stderr=subprocess.STDOUT,
                                    start_new_session=True)
-        timed_out = False
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            timed_out = True
-            for sig in (signal.SIGTERM, signal.SIGKILL):
-                try:
-                    os.killpg(process.pid, sig)
-                except ProcessLookupError:
-                    break
-                try:
-                    process.wait(timeout=5)
-                    break
-                except subprocess.TimeoutExpired:
-                    continue
-    return process.returncode, timed_out, time.monotonic() - start
+        status, usage = reap(process.pid, start + timeout)
+        timed_out = status is None
+        for sig in (signal.SIGTERM, signal.SIGKILL) if timed_out else ():
+            try:
+                os.killpg(process.pid, sig)
+            except ProcessLookupError:
+                pass
+            status, usage = reap(process.pid, time.monotonic() + 5)
+            if status is not None:
+                break
+        if status is None:
+            _, status, usage = os.wait4(process.pid, 0)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, timed_out, time.monotonic() - start, usage.ru_utime + usage.ru_stime
+
+
+def reap(pid, deadline):
+    """Exit status and resource use of a child, or None once the deadline has passed."""
+    delay = 0.001
+    while True:
+        done, status, usage = os.wait4(pid, os.WNOHANG)
+        if done:
+            return status, usage
+        if time.monotonic() > deadline:
+            return None, None
+        time.sleep(delay)
+        delay = min(delay * 2, 0.05)
 
 
 def strip_comments(path):
@@ -174,7 +188,8 @@ class Runner:
         return env
 
     def verilator_build(self, test):
-        """Build a Verilator top once, however many tests share it."""
+        """Build a Verilator top once, however many tests share it. The CPU seconds of the
+        build go to the test that made it."""
         top, lists = test.target[0], test.target[1:]
         flags = VERILATOR_FLAGS + (COVERAGE_FLAGS if self.coverage else [])
         label = " ".join(test.target) + ("" if self.coverage else " no-coverage")
@@ -183,10 +198,11 @@ class Runner:
             build_lock = self.build_locks.setdefault(key, threading.Lock())
         with build_lock:
             if key in self.build_results:
-                return self.build_results[key]
+                return (*self.build_results[key], 0.0)
             out = self.build / f"{top}-{key}"
             out.mkdir(parents=True, exist_ok=True)
             missing = []
+            cpu = 0.0
             command = ["verilator", *flags, "-j", str(BUILD_JOBS),
                        "--top-module", top, "-Mdir", str(out / "obj"), "-o", top]
             for name in lists:
@@ -203,8 +219,8 @@ class Runner:
                 result = (None, "verilator not found")
             else:
                 log = out / "build.log"
-                code, timed_out, _ = run_command(command, self.root, self.environment(out),
-                                                 BUILD_TIMEOUT, log)
+                code, timed_out, _, cpu = run_command(command, self.root,
+                                                      self.environment(out), BUILD_TIMEOUT, log)
                 if timed_out:
                     result = (None, f"build timed out, see {log}")
                 elif code != 0:
@@ -212,25 +228,26 @@ class Runner:
                 else:
                     result = (out / "obj" / top, "")
             self.build_results[key] = result
-            return result
+            return (*result, cpu)
 
     def command(self, test, test_build):
+        """Command of a test, or None and the reason, and the CPU seconds of its build."""
         if test.kind == "run":
             script = self.root / test.target[0]
             if not script.is_file():
-                return None, f"missing {test.target[0]}"
-            return ["bash", str(script), *test.args, *self.coverage_args(test_build)], ""
+                return None, f"missing {test.target[0]}", 0.0
+            return ["bash", str(script), *test.args, *self.coverage_args(test_build)], "", 0.0
         if test.kind == "py":
             script = self.root / test.target[0]
             if not script.is_file():
-                return None, f"missing {test.target[0]}"
+                return None, f"missing {test.target[0]}", 0.0
             if not self.python or not Path(self.python).is_file():
-                return None, f"python with the project packages not found ({self.python})"
-            return [str(self.python), str(script), *test.args], ""
-        binary, reason = self.verilator_build(test)
+                return None, f"python with the project packages not found ({self.python})", 0.0
+            return [str(self.python), str(script), *test.args], "", 0.0
+        binary, reason, cpu = self.verilator_build(test)
         if binary is None:
-            return None, reason
-        return [str(binary), *test.args, *self.coverage_args(test_build)], ""
+            return None, reason, cpu
+        return [str(binary), *test.args, *self.coverage_args(test_build)], "", cpu
 
     def coverage_args(self, test_build):
         return [coverage_arg(test_build)] if self.coverage else []
@@ -250,14 +267,17 @@ class Runner:
         if test.name in self.wait_for:
             self.wait_for[test.name].wait()
         try:
-            command, reason = self.command(test, test_build)
+            command, reason, build_cpu = self.command(test, test_build)
             if command is None:
                 log.write_text(reason + "\n", encoding="utf-8")
-                return Result(test.name, "FAIL", reason, 0.0, log)
+                return Result(test.name, "FAIL", reason, 0.0, log, build_cpu)
             cwd = self.root if test.kind == "py" else test_build
-            code, timed_out, seconds = run_command(command, cwd, self.environment(test_build),
-                                                   test.timeout, log)
-            return judge(test, code, timed_out, seconds, log)
+            code, timed_out, seconds, cpu = run_command(command, cwd,
+                                                        self.environment(test_build),
+                                                        test.timeout, log)
+            result = judge(test, code, timed_out, seconds, log)
+            result.cpu = build_cpu + cpu
+            return result
         finally:
             if test.name in self.announce:
                 self.announce[test.name].set()
@@ -364,11 +384,12 @@ def main():
     def report(result):
         shown = result.log.relative_to(root) if result.log and result.log.is_relative_to(root) \
             else result.log
+        times = f"{result.seconds:7.1f} s {result.cpu:7.1f} s CPU"
         if result.status == "PASS":
-            print(f"PASS     {result.name:<16} {result.seconds:7.1f} s", flush=True)
+            print(f"PASS     {result.name:<16} {times}", flush=True)
             return
-        print(f"{result.status:<8} {result.name:<16} {result.seconds:7.1f} s  {result.reason}"
-              f" ({shown})", flush=True)
+        print(f"{result.status:<8} {result.name:<16} {times}  {result.reason} ({shown})",
+              flush=True)
         if result.log and result.log.is_file():
             tail = result.log.read_text(encoding="utf-8", errors="replace").splitlines()
             for line in tail[-TAIL_LINES:]:

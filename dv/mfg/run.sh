@@ -25,8 +25,8 @@ big="\$(shell find \$< -size +4M)"
 opt="'VK_PCH_I_FAST=-include \$(VK_PCH_H)\$(if ${big},,.fast)' 'OPT_FAST=\$(if ${big},-O0,-O1)' OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 (
   flock 9
-  start=$(date +%s)
-  verilator --binary --timing --assert -j "${LB_JOBS:-2}" --no-sched-zero-delay \
+  TIMEFORMAT="build $variant: %0R s, CPU %0U s user and %0S s system"
+  time verilator --binary --timing --assert -j "${LB_JOBS:-2}" --no-sched-zero-delay \
     --output-split 20000 --output-split-cfuncs 20000 --output-groups 0 -MAKEFLAGS "${opt}" \
     "${coverage[@]}" "$root/dv/lb_coverage_exit.cpp" \
     -Wno-fatal -Wno-lint -Wno-style \
@@ -35,7 +35,6 @@ opt="'VK_PCH_I_FAST=-include \$(VK_PCH_H)\$(if ${big},,.fast)' 'OPT_FAST=\$(if $
     +incdir+dv/mfg "${defines[@]}" \
     -f rtl/lb_mfg.f -f dv/cut/lb_tb_cut.f -f dv/mfg/lb_mfg_tb.f \
     rtl/lb_lint.vlt > "$build/build.log" 2>&1 || { tail -40 "$build/build.log"; echo FAIL; exit 1; }
-  echo "build $variant: $(($(date +%s) - start)) s"
 ) 9> "$build.lock"
 
 # The runner gives every listed test a folder of its own (LB_BUILD_DIR), so a test listed

@@ -33,8 +33,8 @@ opt="'VK_PCH_I_FAST=-include \$(VK_PCH_H)\$(if ${big},,.fast)' 'OPT_FAST=\$(if $
 # Verilator skips the build when no input has changed
 (
   flock 9
-  start=$(date +%s)
-  verilator --binary --timing --assert -j "${LB_JOBS:-2}" --no-sched-zero-delay \
+  TIMEFORMAT="build $variant: %0R s, CPU %0U s user and %0S s system"
+  time verilator --binary --timing --assert -j "${LB_JOBS:-2}" --no-sched-zero-delay \
     --output-split 20000 --output-split-cfuncs 20000 --output-groups 0 -MAKEFLAGS "${opt}" \
     "${coverage[@]}" "$root/dv/lb_coverage_exit.cpp" \
     -Wno-fatal -Wno-lint -Wno-style \
@@ -43,7 +43,6 @@ opt="'VK_PCH_I_FAST=-include \$(VK_PCH_H)\$(if ${big},,.fast)' 'OPT_FAST=\$(if $
     +incdir+dv/tests +incdir+dv/tests/cases "${defines[@]}" \
     -y rtl -f rtl/lb_field.f -f dv/cut/lb_tb_cut.f -f dv/tb/lb_tb.f \
     rtl/lb_lint.vlt > "$build/build.log" 2>&1 || { tail -40 "$build/build.log"; echo FAIL; exit 1; }
-  echo "build $variant: $(($(date +%s) - start)) s"
 ) 9> "$build.lock"
 
 # The wall-clock time goes before a repeat of the result, so the last line is still PASS or
