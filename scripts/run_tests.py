@@ -21,7 +21,9 @@ BUILD_JOBS = 2
 TAIL_LINES = 20
 TIMEOUT_STATUS = 124
 
-# Verilator options of every testbench that the runner builds itself
+# Verilator options of every testbench that the runner builds itself. Their tests run for
+# seconds, so the C++ is compiled at -O1, which builds in half the time of -O2 and runs
+# about as fast.
 VERILATOR_FLAGS = [
     "--binary",
     "--timing",
@@ -29,7 +31,7 @@ VERILATOR_FLAGS = [
     "-O3",
     "--x-assign", "fast",
     "--x-initial", "unique",
-    "-CFLAGS", "-O2",
+    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_GLOBAL=-O1",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-expr", "--coverage-user", "dv/coverage.vlt"]
 
