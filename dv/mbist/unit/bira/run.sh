@@ -12,18 +12,22 @@ if command -v ccache >/dev/null; then
   export CCACHE_DIR="${CCACHE_DIR:-${build}/ccache}"
 fi
 
-coverage=(--coverage-line --coverage-expr --coverage-user "${root}/dv/coverage.vlt")
+coverage=(--coverage-line --coverage-expr --coverage-user dv/coverage.vlt)
 [[ -z "${LB_NO_COVERAGE:-}" ]] || coverage=()
 
-if ! verilator --binary --timing --assert -Wall -Wno-fatal -O2 -j 2 \
+# -O1 builds in about half the time of the default -Os and runs as fast (-O0 runs ten
+# times slower). Sources are named from the repository root, so that every copy of the
+# tree generates the same C++ and ccache can reuse it.
+if ! (cd "${root}" && verilator --binary --timing --assert -Wall -Wno-fatal -O2 -j 2 \
+  -MAKEFLAGS "OPT_FAST=-O1" \
   --top-module lb_tb_bira --Mdir "${build}/obj" -o lb_tb_bira \
   "${coverage[@]}" \
-  "${root}/rtl/lb_mbist_pkg.sv" \
-  "${root}/rtl/lb_mbist_bira_sub.sv" \
-  "${root}/rtl/lb_mbist_bira.sv" \
-  "${here}/lb_tb_bira_model_pkg.sv" \
-  "${here}/lb_tb_bira_agent.sv" \
-  "${here}/lb_tb_bira.sv" >"${build}/build.log" 2>&1; then
+  rtl/lb_mbist_pkg.sv \
+  rtl/lb_mbist_bira_sub.sv \
+  rtl/lb_mbist_bira.sv \
+  dv/mbist/unit/bira/lb_tb_bira_model_pkg.sv \
+  dv/mbist/unit/bira/lb_tb_bira_agent.sv \
+  dv/mbist/unit/bira/lb_tb_bira.sv >"${build}/build.log" 2>&1); then
   tail -n 40 "${build}/build.log"
   echo "FAIL"
   exit 1
