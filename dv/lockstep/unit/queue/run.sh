@@ -12,16 +12,21 @@ if command -v ccache >/dev/null; then
   export CCACHE_DIR="${CCACHE_DIR:-${build}/ccache}"
 fi
 
-coverage=(--coverage-line --coverage-expr --coverage-user "${root}/dv/coverage.vlt")
+coverage=(--coverage-line --coverage-expr --coverage-user dv/coverage.vlt)
 [[ -z "${LB_NO_COVERAGE:-}" ]] || coverage=()
 
-if ! verilator --binary --timing --assert -Wall -Wno-fatal -O2 -j 2 \
+# The agents' coroutines come out as over 20 MB of C++, which takes two minutes at -Os
+# and 30 s at -O0, while the run takes under a minute either way. Sources are named
+# from the repository root, so that every copy of the tree generates the same C++ and
+# ccache can reuse it.
+if ! (cd "${root}" && verilator --binary --timing --assert -Wall -Wno-fatal -O2 -j 2 \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" \
   --top-module lb_tb_queue --Mdir "${build}/obj" -o lb_tb_queue \
   "${coverage[@]}" \
-  "${root}/rtl/lb_lockstep_pkg.sv" \
-  "${root}/rtl/lb_lockstep_queue.sv" \
-  "${here}/lb_tb_queue_agent.sv" \
-  "${here}/lb_tb_queue.sv" >"${build}/build.log" 2>&1; then
+  rtl/lb_lockstep_pkg.sv \
+  rtl/lb_lockstep_queue.sv \
+  dv/lockstep/unit/queue/lb_tb_queue_agent.sv \
+  dv/lockstep/unit/queue/lb_tb_queue.sv >"${build}/build.log" 2>&1); then
   tail -n 40 "${build}/build.log"
   echo "FAIL"
   exit 1
