@@ -528,21 +528,17 @@ def copy_tree(root, destination):
 
 
 def prove(tree, config, log):
-    """eqy in the mutated copy, against the clean copy next to it."""
+    """eqy in the mutated copy, against the clean copy next to it, and its CPU seconds."""
     command = ["eqy", "-f", "-d", "build/eqy", "-j", str(run_tests.BUILD_JOBS), config]
-    try:
-        process = subprocess.run(command, cwd=tree, capture_output=True, text=True,
-                                 timeout=EQY_TIMEOUT)
-    except FileNotFoundError:
+    if not shutil.which("eqy"):
         log.write_text("eqy not found\n", encoding="utf-8")
-        return "unproved", "eqy not found"
-    except subprocess.TimeoutExpired:
-        log.write_text(f"eqy timed out after {EQY_TIMEOUT} s\n", encoding="utf-8")
-        return "unproved", f"eqy timed out after {EQY_TIMEOUT} s"
-    log.write_text(process.stdout + process.stderr, encoding="utf-8")
-    if process.returncode == 0 and "DONE (PASS" in process.stdout:
-        return "equivalent", config
-    return "unproved", f"eqy did not prove {config}"
+        return "unproved", "eqy not found", 0.0
+    code, timed_out, _, cpu = run_tests.run_command(command, tree, None, EQY_TIMEOUT, log)
+    if timed_out:
+        return "unproved", f"eqy timed out after {EQY_TIMEOUT} s", cpu
+    if code == 0 and "DONE (PASS" in log.read_text(encoding="utf-8", errors="replace"):
+        return "equivalent", config, cpu
+    return "unproved", f"eqy did not prove {config}", cpu
 
 
 def run(root, jobs, ids, keep):
@@ -580,34 +576,36 @@ def run(root, jobs, ids, keep):
                                   coverage=False)
         for result in runner.run_all([tests[name] for name in needed], lambda result: None):
             baseline[result.name] = result.status
-            print(f"base     {result.name:<16} {result.status} ({result.seconds:.0f} s)",
+            print(f"base     {result.name:<16} {result.status} ({result.seconds:.0f} s,"
+                  f" {result.cpu:.0f} s CPU)",
                   flush=True)
 
     def one(row):
+        """Outcome of a mutant, its reason and the CPU seconds of its build and run."""
         fate, config, reason = notes.get(row.id, (None, None, None))
         if fate == "waived":
-            return row, "waived", reason
+            return row, "waived", reason, 0.0
         if fate is None and row.test not in tests:
-            return row, "error", f"no test {row.test} in dv/tests.list"
+            return row, "error", f"no test {row.test} in dv/tests.list", 0.0
         if fate is None and baseline.get(row.test) != "PASS":
-            return row, "error", f"test {row.test} fails without the mutant"
+            return row, "error", f"test {row.test} fails without the mutant", 0.0
         number = locate(root, row, rows)
         if number is None:
-            return row, "gone", f"OLD TEXT GONE from {row.file}, the next draw drops this row"
+            return row, "gone", f"OLD TEXT GONE from {row.file}, the next draw drops this row", 0.0
         if number != row.line:
             print(f"moved     {row.id} {row.file}:{row.line} is now line {number}", flush=True)
         text = (root / row.file).read_text(encoding="utf-8").splitlines()[number - 1]
         ok, _ = builds(root, row.file, number, text[:len(text) - len(text.lstrip())] + row.new)
         if not ok:
-            return row, "no-build", "lint of the mutated build fails"
+            return row, "no-build", "lint of the mutated build fails", 0.0
         tree = out / row.id
         copy_tree(root, tree)
         apply(tree, row, number)
         if fate == "equivalent":
-            status, reason = prove(tree, config, out / f"{row.id}.log")
+            status, reason, cpu = prove(tree, config, out / f"{row.id}.log")
             if not keep:
                 shutil.rmtree(tree, ignore_errors=True)
-            return row, status, reason
+            return row, status, reason, cpu
         runner = run_tests.Runner(tree, tree / "build" / "tests", run_tests.BUILD_JOBS, python,
                                   cache, coverage=False)
         result = runner.run(tests[row.test])
@@ -625,7 +623,7 @@ def run(root, jobs, ids, keep):
             status, reason = result.status.lower(), result.reason
         if not keep:
             shutil.rmtree(tree, ignore_errors=True)
-        return row, status, reason
+        return row, status, reason, result.cpu
 
     def timed(row):
         start = time.monotonic()
@@ -633,10 +631,10 @@ def run(root, jobs, ids, keep):
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for row, status, reason, seconds in pool.map(timed, rows):
+        for row, status, reason, cpu, seconds in pool.map(timed, rows):
             results.append((row, status, reason))
             print(f"{status:<10} {row.id} {row.unit:<6} {row.file}:{row.line} {row.operator}"
-                  f" ({row.test}, {seconds:.0f} s)"
+                  f" ({row.test}, {seconds:.0f} s, {cpu:.0f} s CPU)"
                   f"{'  ' + reason if reason and status != 'killed' else ''}", flush=True)
 
     with open(out / "results.tsv", "w", encoding="utf-8") as handle:
