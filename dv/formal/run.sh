@@ -28,9 +28,12 @@ if [[ ${#names[@]} -eq 0 ]]; then
   done
 fi
 
-for name in "${names[@]}"; do
-  log="${build}/${name}.log"
-  start=${SECONDS}
+# One proof: its status, reach and wall-clock time go to NAME.result
+prove() {
+  local name="$1"
+  local log="${build}/${name}.log"
+  local start=${SECONDS}
+  local rc
   if [[ -f "${here}/${name}.sby" ]]; then
     (cd "${here}" && timeout "${limit}" sby -f -d "${build}/${name}" "${name}.sby") >"${log}" 2>&1
     rc=$?
@@ -38,9 +41,10 @@ for name in "${names[@]}"; do
     echo "no proof ${name}" >"${log}"
     rc=1
   fi
-  seconds=$((SECONDS - start))
+  local seconds=$((SECONDS - start))
 
   # Depth: a PDR proof is unbounded, a BMC states its depth, k-induction its step count
+  local mode depth reach status
   mode="$(sed -n 's/^mode[[:space:]]*//p' "${here}/${name}.sby" 2>/dev/null | head -n 1)"
   depth="$(sed -n 's/^depth[[:space:]]*//p' "${here}/${name}.sby" 2>/dev/null | head -n 1)"
   if [[ -z "${mode}" ]]; then
@@ -62,14 +66,31 @@ for name in "${names[@]}"; do
   else
     status="FAIL (no result)"
   fi
+  printf '%s\t%s\t%d\n' "${status}" "${reach}" "${seconds}" >"${build}/${name}.result"
+}
 
+# One proof per core. Each proof is a single solver process, so the time limit means
+# the same as in a run of one proof at a time.
+jobs_max="${LB_JOBS:-$(nproc)}"
+for name in "${names[@]}"; do
+  rm -f "${build}/${name}.result"
+  while [[ $(jobs -rp | wc -l) -ge ${jobs_max} ]]; do
+    wait -n
+  done
+  prove "${name}" &
+done
+wait
+
+for name in "${names[@]}"; do
+  IFS=$'\t' read -r status reach seconds <"${build}/${name}.result" \
+    || { status="FAIL (no result)"; reach="-"; seconds=0; }
   printf '%-40s %-18s %-30s %5d s\n' "${status}" "${name}" "${reach}" "${seconds}"
   if [[ "${status}" == PASS ]]; then
     passed=$((passed + 1))
   elif [[ -n "${known[${name}]:-}" ]]; then
     listed+=("${name}")
   else
-    grep -E 'failed assertion|ERROR' "${log}" | tail -n 5 | sed 's/^/    | /'
+    grep -E 'failed assertion|ERROR' "${build}/${name}.log" | tail -n 5 | sed 's/^/    | /'
     failed=$((failed + 1))
   fi
 done
