@@ -1,7 +1,8 @@
 # Equivalence of a mutated lb_tap (gate, this tree) with the clean copy (gold,
 # ../base), run by make mutants in the mutant's copy. The controller state, the
 # instruction and the data register are left unmatched, so that PDR sees the
-# whole state machine.
+# whole state machine. Each signal gets one partition for all its bits, so PDR
+# works through that state machine once per signal and not once per bit.
 # Both sides go through clk2fflogic, because tdo is on the falling edge of tck.
 
 [gold]
@@ -16,6 +17,9 @@ clk2fflogic
 
 [match lb_tap]
 gold-nomatch state_q,state_d,instruction_q,dr_captured,dr_shifted,serial_out,dr_q
+
+[collect lb_tap]
+group * \1
 
 [strategy pdr]
 use sby
