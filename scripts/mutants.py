@@ -629,9 +629,15 @@ def run(root, jobs, ids, keep):
         start = time.monotonic()
         return (*one(row), time.monotonic() - start)
 
+    # The eqy proofs and the tests with the longest time-outs start first, so that no long
+    # mutant is left to run alone at the end
+    def expected(row):
+        fate = notes.get(row.id, (None,))[0]
+        return (fate != "equivalent", -(tests[row.test].timeout if row.test in tests else 0))
+
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for row, status, reason, cpu, seconds in pool.map(timed, rows):
+        for row, status, reason, cpu, seconds in pool.map(timed, sorted(rows, key=expected)):
             results.append((row, status, reason))
             print(f"{status:<10} {row.id} {row.unit:<6} {row.file}:{row.line} {row.operator}"
                   f" ({row.test}, {seconds:.0f} s, {cpu:.0f} s CPU)"
