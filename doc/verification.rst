@@ -2169,24 +2169,27 @@ result. Slack after routing is taken with the extracted parasitics, at the slow
      - routed, ``syn/pnr_report.tcl`` passes
    * - cells, area
      - 19,933, 2,800 µm²
-     - 23,725, 3,463 µm²
+     - 23,823, 3,472 µm²
    * - worst setup slack
      - +30.4 ps at WC, +376.6 ps at BC
-     - +15.0 ps at WC, +364.7 ps at BC
+     - +11.1 ps at WC, +368.5 ps at BC
    * - worst hold slack
      - +61.7 ps at WC, +27.9 ps at BC
-     - +59.6 ps at WC, +23.2 ps at BC
+     - +65.9 ps at WC, +28.1 ps at BC
    * - router DRC violations, unrouted nets
      - 0, 0
      - 0, 0
    * - cores, wall time
      - 3 cores, 226 min
-     - 4 cores, 71 min
+     - 3 cores, 74 min
 
 Both layouts were run on the final RTL, each from a fresh copy of the tree.
 The ``lb_field`` layout ran side by side with CI runs and other simulations on
 the 8-core machine at a load average of 7 to 19, which explains its wall time,
-and the ``lb_mfg`` layout at a load average of 7 to 10. The ``lb_field``
+and the ``lb_mfg`` layout beside two other layout runs and simulations at a
+load average of 8 to 20. Hold repair in the ``lb_mfg`` layout added 604
+buffers, and detailed routing went from 9,355 violations after its first
+iteration to none after its seventh. The ``lb_field``
 layout is the third of that build. The first reached global routing at
 −9.1 ps on the APB read path, and the second, with the APB address registered
 one cycle ahead, routed clean at +13.4 ps.
@@ -2201,7 +2204,10 @@ second layout closed setup with +15.5 ps. It missed hold at the fast corner by
 the SDC then timed these inputs from the rising edge of ``tck`` with a minimum
 delay of zero. The tester drives them on the falling edge, as IEEE 1149.1
 requires, so the SDC now times them from that edge (Lindsborg-LBIST design,
-section Physical design), and the third layout is clean at both corners.
+section Physical design), and the third layout was clean at both corners. The
+figures above are of a fourth layout, made after the JTAG bridge was changed
+to raise a REGACC request at the edge that leaves Update-DR, with the same
+configuration and SDC.
 
 Known issues
 ------------

@@ -332,7 +332,7 @@ candidates that were measured.
 | `lb_field` synthesis on ASAP7, 600 MHz, before placement | 19,121 cells, 2,640 µm², worst setup slack +412 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mfg` synthesis, same, with `tck` at 25 MHz | 22,931 cells, 3,277 µm², worst setup slack +404 ps at the slow corner | no negative slack | `make synth` |
 | `lb_field` layout on ASAP7, 600 MHz, slow (WC) and fast (BC) corners | routed: 19,933 cells, 2,800 µm², every net routed, 0 router DRC violations, worst setup slack +30.4 ps (WC) and +376.6 ps (BC), worst hold slack +61.7 ps (WC) and +27.9 ps (BC) | every net routed, no DRC violation, no negative slack | `make pnr` |
-| `lb_mfg` layout, same, `tck` 25 MHz | routed: 23,725 cells, 3,463 µm², every net routed, 0 router DRC violations, worst setup slack +15.0 ps (WC) and +364.7 ps (BC), worst hold slack +59.6 ps (WC) and +23.2 ps (BC) | every net routed, no DRC violation, no negative slack | `make pnr` |
+| `lb_mfg` layout, same, `tck` 25 MHz | routed: 23,823 cells, 3,472 µm², every net routed, 0 router DRC violations, worst setup slack +11.1 ps (WC) and +368.5 ps (BC), worst hold slack +65.9 ps (WC) and +28.1 ps (BC) | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_field`, POST on the CUT model against the reference model | 2 intervals, both signatures bit for bit, every CUT control in every cycle (1,076,251 cycles) | bit for bit | `make gls` |
 | synthesized `lb_field` started from X (Icarus) | every control output known from the reset on (3,000 cycles) | known | `make gls` |
 | memory BIST default run after reset (March C-, solid, three memories, no fail) | 23,994 cycles, equal to the formula, and 23,920 operations matched at the RAM pins cycle for cycle against the reference model | formula exactly | `make test TESTS=mb_post_default` |
