@@ -379,10 +379,10 @@ Every accepted start first runs the configuration check, which takes exactly
 ``CHECK_CYCLES`` = 16 cycles. The check occupies cycles s + 1 to s + 16, s
 being the cycle in which the start was accepted. If it fails, the run ends at
 once with STATUS.ERR set to the lowest failing code, so a refused start shows
-ERR and DONE, with BUSY clear, from cycle s + 17. No power is requested and no output moves. A refused
-POST is not retried, because its program cannot change while it is pending.
-It clears POST_PENDING and raises the fail lock, so the CUT is released from
-reset but its stimulation outputs stay isolated.
+ERR and DONE, with BUSY clear, from cycle s + 17. No power is requested and
+no output moves. A refused POST is not retried, because its program cannot
+change while it is pending. It clears POST_PENDING and raises the fail lock,
+so the CUT is released from reset but its stimulation outputs stay isolated.
 
 .. list-table::
    :header-rows: 1
