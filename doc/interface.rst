@@ -667,14 +667,14 @@ falls, and ``si`` and ``so_gate`` go low, in the cycle after the kill reaches th
 outputs.
 
 After the kill the block waits until it sees the synchronized ``pmu_abort`` low.
-From that cycle (cycle a, which is the kill cycle itself, the cycle in which
-the kill reaches the outputs, when the kill came from a lost grant with the
-abort low) it keeps ``cut_req.rst_n`` low for RERESET cycles and
+From that cycle, cycle a, it keeps ``cut_req.rst_n`` low for RERESET cycles and
 releases it in cycle a + RERESET, and it releases isolation in cycle
 a + RERESET + ISO_HOLD unless the fail lock is set. DONE and ABORTED are set in
 the next cycle and BUSY clears. If the abort is seen high again during the
-re-reset, the count starts again when it falls. The grant's fall after
-``pmu_req`` falls is ignored.
+re-reset, the count starts again when it falls. When the kill came from a
+lost grant with the abort low, cycle a is the kill cycle itself, the cycle in
+which the kill reaches the outputs. The grant's fall after ``pmu_req`` falls
+is ignored.
 
 The kill path stays armed in the last cycle of a completed run,
 X0 + RERESET + ISO_HOLD. A kill decided in that cycle reaches the outputs in
