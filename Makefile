@@ -112,18 +112,22 @@ $(addprefix pnr-,$(BUILDS)): pnr-%:
 	$(call flow_make,$*,$(PNR_DIR)/$*) NUM_CORES=$(NUM_CORES) run \
 	  RUN_SCRIPT=$(abspath syn/pnr_report.tcl) RUN_LOG_NAME_STEM=pnr_report
 
-# Gate-level tests of the synthesized lb_field, lb_mbist_top and lb_lockstep_top, outside
+# Gate-level tests of the synthesized lb_field, lb_mfg, lb_mbist_top and lb_lockstep_top, outside
 # make test (after make synth)
 GLS_NETLIST          ?= $(BUILD)/synth/lb_field/results/asap7/lb_field/base/1_2_yosys.v
 GLS_ARGS             ?=
 GLS_MBIST_NETLIST    ?= $(BUILD)/synth/lb_mbist_top/results/asap7/lb_mbist_top/base/1_2_yosys.v
 GLS_LOCKSTEP_NETLIST ?= $(BUILD)/synth/lb_lockstep_top/results/asap7/lb_lockstep_top/base/1_2_yosys.v
+GLS_MFG_NETLIST      ?= $(BUILD)/synth/lb_mfg/results/asap7/lb_mfg/base/1_2_yosys.v
 
-.PHONY: gls gls-field gls-mbist gls-lockstep
-gls: gls-field gls-mbist gls-lockstep
+.PHONY: gls gls-field gls-mfg gls-mbist gls-lockstep
+gls: gls-field gls-mfg gls-mbist gls-lockstep
 
 gls-field:
 	FLOW_HOME=$(FLOW_HOME) bash dv/gls/run.sh $(GLS_NETLIST) $(GLS_ARGS)
+
+gls-mfg:
+	FLOW_HOME=$(FLOW_HOME) bash dv/gls/run_mfg.sh $(GLS_MFG_NETLIST)
 
 gls-mbist:
 	FLOW_HOME=$(FLOW_HOME) bash dv/gls/run_mbist.sh $(GLS_MBIST_NETLIST)

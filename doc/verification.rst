@@ -1281,6 +1281,41 @@ flow's synthesis step wrote (3,044 flops), run with ``make gls``.
        reset on (2,970 of them in test mode)
      - about 8 min in Icarus
 
+``make gls-mfg`` runs two tests on the ``lb_mfg`` netlist (``GLS_MFG_NETLIST``,
+from ``make synth-lb_mfg``). The netlist also carries ``LB_CFG_DEFAULT`` (with
+``mfg`` set), so a long POST is requested at every reset release and none of
+the manufacturing tests of ``make test`` fits it. ``gls_jtag`` is a test of
+the manufacturing testbench for this case. The PMU model never grants, the
+scoreboard follows the grant timeouts and retries, and over JTAG the test scans
+IDCODE, reads ID, writes every program register (each write must be refused
+while the POST is pending) and reads it back over JTAG and APB, reads the
+unmapped addresses and tries a start from both sides. The run script renames
+the netlist's module, and ``dv/gls/lb_gls_mfg.sv`` wraps it under the name
+``lb_mfg`` with the signature strobe of ``lb_cmp`` taken from its flops, as in
+``gls_post``. The file list ``dv/gls/lb_gls_mfg.f`` puts the netlist's
+configuration in place of the testbench's and leaves out the coverage binds
+into RTL. ``gls_mfg_xreset`` starts the netlist from X with both ``rst_n`` and
+``trst_n`` at X, asserts them together with ``clk`` and ``tck`` running,
+shifts IDCODE out after the release and lets the POST request be granted. It
+checks the outputs of ``gls_xreset`` and also ``tdo``, ``tdo_en``,
+``chan_out`` and ``chan_strobe``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - test
+     - result
+     - time
+   * - ``gls_jtag``
+     - PASS: 584,899 cycles, 1,170,197 scoreboard checks and 26,667 JTAG checks
+       with no error, 74 program registers and 8 unmapped addresses
+     - 13 s run
+   * - ``gls_mfg_xreset``
+     - PASS: outputs X before the reset, none unknown in 3,000 cycles from the
+       reset on (2,970 of them in test mode), IDCODE 0x1B157A01 in 32 shifts
+     - 33 s in Icarus
+
 Mutants
 -------
 

@@ -5,8 +5,8 @@ package lb_mfg_cfg_pkg;
   localparam logic [STIM_MAX_W-1:0] STIM_SAFE = 32'h0000_0000;
   localparam logic [31:0] IDCODE = 32'h2B15_7A03;
 
-  // Only jtag_start and jtag_stopped_tck are built with POST, the other tests start from an
-  // idle block
+  // Only jtag_start, jtag_stopped_tck and gls_jtag are built with POST, the other tests
+  // start from an idle block
 `ifdef LB_MFG_POST
   localparam bit POST_ENABLE = 1'b1;
 `else

@@ -257,6 +257,7 @@ module lb_mfg_tb_top;
     `include "status_poll.svh"
     `include "jtag_ends.svh"
     `include "jtag_stopped_tck.svh"
+    `include "gls_jtag.svh"
   endclass
 
   lb_mfg_tests tests;
@@ -301,6 +302,7 @@ module lb_mfg_tb_top;
       "status_poll": tests.status_poll();
       "jtag_ends": tests.jtag_ends();
       "jtag_stopped_tck": tests.jtag_stopped_tck();
+      "gls_jtag": tests.gls_jtag();
       default: sb.error(edge_count, $sformatf("unknown test %s", name));
     endcase
     finish_test();

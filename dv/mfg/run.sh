@@ -8,9 +8,9 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 python=$root/build/venv/bin/python
 
-# Only jtag_start and jtag_stopped_tck are built with POST at reset release
+# Only jtag_start, jtag_stopped_tck and gls_jtag are built with POST at reset release
 case "$test" in
-  jtag_start | jtag_stopped_tck) variant=post; defines=(+define+LB_MFG_POST) ;;
+  jtag_start | jtag_stopped_tck | gls_jtag) variant=post; defines=(+define+LB_MFG_POST) ;;
   *) variant=nopost; defines=() ;;
 esac
 build=$root/build/mfg/$variant

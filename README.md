@@ -263,7 +263,7 @@ configurations, queue unit test and proof twins) in parallel and ends with a lin
 | `make toggles` | mean CUT toggles per shift cycle with holding off and on |
 | `make synth` | ASAP7 synthesis of each build in the OpenROAD flow (`build/synth/<build>`) and its timing before placement at 600 MHz |
 | `make pnr` | layout of each build whole in the OpenROAD flow (`build/pnr/<build>`), checked by `syn/pnr_report.tcl`, with `NUM_CORES` defaulting to `nproc` |
-| `make gls` | gate-level tests of the synthesized builds (after `make synth`). `gls-field`: a POST of `lb_field` against the reference model in Verilator, and a reset from X in Icarus. `gls-mbist`: a POST of `lb_mbist_top` with a repairable fault map and then functional traffic in Verilator, and a reset from X in Icarus. `gls-lockstep`: the self-test, traffic and a mismatch with its containment on `lb_lockstep_top` in Verilator, and a reset from X in Icarus |
+| `make gls` | gate-level tests of the synthesized builds (after `make synth`). `gls-field`: a POST of `lb_field` against the reference model in Verilator, and a reset from X in Icarus. `gls-mfg`: JTAG register access on `lb_mfg` in the manufacturing testbench (Verilator), and a reset from X with an IDCODE scan in Icarus. `gls-mbist`: a POST of `lb_mbist_top` with a repairable fault map and then functional traffic in Verilator, and a reset from X in Icarus. `gls-lockstep`: the self-test, traffic and a mismatch with its containment on `lb_lockstep_top` in Verilator, and a reset from X in Icarus |
 | `make format-check` | fails if an `rtl/*.sv` file differs from `verible-verilog-format` output |
 
 A subset of the tests can be run with `make test TESTS="occ stim"`. The number
