@@ -1221,7 +1221,7 @@ from that test's own coverage data after a full ``make test``.
 Gate-level tests
 ----------------
 
-``make gls`` runs two tests on the ``lb_field`` netlist that ``make synth`` writes
+``make gls-field`` (part of ``make gls``) runs two tests on the ``lb_field`` netlist that ``make synth`` writes
 (the OpenROAD flow's Yosys output, ``1_2_yosys.v``), with the ASAP7 cell models
 of the flow's platform, and fails when the netlist or the models are missing. It
 runs outside ``make test`` and CI, after ``make synth``. The netlist carries

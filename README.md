@@ -462,7 +462,12 @@ split of the undetected faults.
   cycle. The first TAP reset of each group in the `tap` unit test's sweep
   lowers `trst_n` in the time step of the `tck` edge that leaves Update-DR, a
   race with the design that the test tolerates, because it accepts either
-  outcome.
+  outcome. The files of the `lb_mfg` gate-level test came after both searches
+  and were not searched.
+- The `lb_mfg` gate-level test (`make gls-mfg`) runs while the default POST
+  waits for a grant that never comes, so every register write over JTAG is
+  refused. It checks the TAP, JTAG reads and the refusals on gates, but not a
+  performed JTAG write.
 - `.ci/run` has not been measured on two cores since the memory BIST and the
   lockstep comparator joined it (the last two-core figure, 3,656 s, is of the
   logic BIST alone). Its last run took 4,504 s on 8 shared cores and used
