@@ -1221,8 +1221,9 @@ from that test's own coverage data after a full ``make test``.
 Gate-level tests
 ----------------
 
-``make gls-field`` (part of ``make gls``) runs two tests on the ``lb_field`` netlist that ``make synth`` writes
-(the OpenROAD flow's Yosys output, ``1_2_yosys.v``), with the ASAP7 cell models
+``make gls-field`` (part of ``make gls``) runs two tests on the ``lb_field``
+netlist that ``make synth`` writes (the OpenROAD flow's Yosys output,
+``1_2_yosys.v``), with the ASAP7 cell models
 of the flow's platform, and fails when the netlist or the models are missing. It
 runs outside ``make test`` and CI, after ``make synth``. The netlist carries
 the configuration it was synthesized with, ``LB_CFG_DEFAULT``, so its POST
