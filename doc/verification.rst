@@ -1504,9 +1504,9 @@ tree described in section Continuous integration, after its full ``make test``
      - 2 of 2 (100.0%)
      - 2 of 2 (100.0%)
    * - ``lb_jtag_bridge``
-     - 52 of 52 (100.0%)
-     - 65 of 65 (100.0%)
-     - 60 of 60 (100.0%)
+     - 59 of 59 (100.0%)
+     - 66 of 66 (100.0%)
+     - 58 of 58 (100.0%)
    * - ``lb_occ``
      - 77 of 77 (100.0%)
      - 45 of 45 (100.0%)
@@ -1552,9 +1552,9 @@ tree described in section Continuous integration, after its full ``make test``
      - 306 of 306 (100.0%)
      - 556 of 558 (99.6%)
    * - ``lb_mfg``
-     - 602 of 602 (100.0%)
-     - 454 of 454 (100.0%)
-     - 681 of 683 (99.7%)
+     - 609 of 609 (100.0%)
+     - 455 of 455 (100.0%)
+     - 679 of 681 (99.7%)
 
 An earlier full run, before the read view of ``lb_acc`` became a registered
 word select, left four holes. Three were ``else`` arms of the former read

@@ -325,7 +325,7 @@ candidates that were measured.
 | stuck-at cost of holding at d = 12, former stitching, full list | +0.16 points (569 faults) | at most 2 | `make faults-full` |
 | proven untestable, former stitching, full list | stuck-at 16,513 (15,574 tied, 383 without a structural path, 556 by the propagation miter), transition 95,707 (41,830 tied, 428 without a path, 21,196 cross-domain only, the rest by the structural rules, the launch miter and the propagation miter), none undecided | every proof decided | `make faults-full` |
 | `rtl/` line and branch coverage, `lb_field` | 100% of lines (480 of 480), 100% of branches (306 of 306), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
-| `rtl/` line and branch coverage, `lb_mfg` | 100% of lines (602 of 602), 100% of branches (454 of 454), same | 90% each | `make coverage` |
+| `rtl/` line and branch coverage, `lb_mfg` | 100% of lines (609 of 609), 100% of branches (455 of 455), same | 90% each | `make coverage` |
 | cover points of the logic BIST test plan | 70 of 70 hit | every one | `make coverage` |
 | logic BIST formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window full (k-induction, k = 8), JTAG access with a periodic `tck` of 10 to 12 `clk` periods (depth 264) and of 24 (depth 528). JTAG access with a free `tck` is undecided within CI's 300 s, and with both clocks free it fails on the specification's RESULT 3 bound when the clock ratio changes within a reset report (both known issues) | every proof decided and passing | `make formal` |
 | logic BIST deliberate test bugs (mutants) | 30 drawn: 24 killed, 4 proved equivalent by eqy, 2 waived | at most 2 waived | `make mutants` |
@@ -337,7 +337,7 @@ candidates that were measured.
 | synthesized `lb_field` started from X (Icarus) | every control output known from the reset on (3,000 cycles) | known | `make gls` |
 | memory BIST default run after reset (March C-, solid, three memories, no fail) | 23,994 cycles, equal to the formula, and 23,920 operations matched at the RAM pins cycle for cycle against the reference model | formula exactly | `make test TESTS=mb_post_default` |
 | memory BIST repair | a repair found exactly when the exhaustive search of the observed fails finds one, on every directed and random fault map of `mb_repair_random`, and on 1,000 analyses of every spare count from 0 to 4 in `mb_bira` | exact | `make test TESTS="mb_repair_random mb_bira"` |
-| `rtl/` line and branch coverage, `lb_mbist_top` | 100% of lines (562 of 562), 100% of branches (360 of 360), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
+| `rtl/` line and branch coverage, `lb_mbist_top` | 100% of lines (562 of 562), 100% of branches (362 of 362), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
 | cover points of the memory BIST test plan | 49 of 49 hit | every one | `make coverage` |
 | memory BIST formal proofs | remap and functional port full (PDR); analysis covers its fails bounded at depth 32; run length bounded at depth 58 (fixed program) and 36 (free program) | every proof decided and passing | `make formal` |
 | memory BIST deliberate test bugs (mutants) | 30 drawn for the block, all joined: 24 killed, 4 proved equivalent by eqy (m39, m45, m63, m64), 2 waived (m61, m62). The 11 analysis unit rows were run with `scripts/mutants.py run` (10 killed, m64 proved equivalent in 2,491 s on the loaded machine), the others in the last `.ci/run` of the block | at most 2 waived | `make mutants` |
