@@ -902,11 +902,13 @@ the wrapper pins are compared in every cycle.
        reset no spare row slot is good and no order is chosen, so the reset
        value never reaches the record.
 
-The proofs took about 90 s each for m39 and m45, about 25 minutes for m63 and
-about 15 minutes for m64, on a machine shared with other jobs, and m63 took
-504 s in the last ``.ci/run``. Each config was also run on a mutant that is not
-equivalent (m65 for the collar, m66 for the compare), and eqy reported
-it.
+The configs of m63 and m64 give each matched signal a partition of its own
+(``group * \1``), so the unmatched state of the unit enters only the
+partitions that read it. In the last two-core ``.ci/run`` the proofs took 21 s
+and 23 s for m39 and m45, 19 s for m63 and 103 s for m64, wall clock. The
+collar config and the compare config before its split were each run on a
+mutant that is not equivalent (m65 and m66), and so was the split config of
+the analysis unit (m58), and eqy reported each.
 
 ``make mutants`` in the last ``.ci/run`` ran the 19 rows of the units that
 had joined then (``mbist_regs``, ``mbist_seq``, ``mbist_agen``, ``mbist_cmp``

@@ -680,23 +680,23 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
    * - ``iso``
      - abc pdr
      - full
-     - 19 s
+     - 12 s
    * - ``seq``
      - abc pdr
      - full
-     - 3 s
+     - 2 s
    * - ``occ``
      - smtbmc with Yices, k-induction
      - full (k = 8)
-     - 3 s
+     - 2 s
    * - ``jtag``
      - abc bmc3 after scorr and dretime
      - bounded, depth 220
-     - undecided at the 300 s limit, at step 152 (a known issue)
+     - undecided at the 300 s limit (a known issue)
    * - ``jtag_periodic``
      - abc bmc3 after scorr and dretime
      - bounded, depth 264
-     - 27 s
+     - 18 s
    * - ``jtag_periodic_24``
      - abc bmc3 after scorr and dretime
      - bounded, depth 528
@@ -704,12 +704,11 @@ a proof fails, errs, is undecided or exceeds its time limit (300 s, set by
    * - ``jtag_any_ratio``
      - abc bmc3
      - bounded, depth 72
-     - 13 s, fails at step 40
+     - 14 s, fails at step 40
 
-The run times are wall-clock times of ``make formal`` in the final two-core
-run of ``.ci/run`` (see Continuous integration), which took 396 s for the
-eight proofs, 300 s of them spent on ``jtag``. An earlier run on 8 cores at a
-load average of 3 to 7 took 434 s, with about as much CPU time.
+The run times are wall-clock times of ``make formal`` in the last two-core
+run of ``.ci/run`` (see Continuous integration), which ran the proofs of all
+three blocks two at a time in 300 s, the time limit of ``jtag``.
 
 The ``occ`` proof is a k-induction, because PDR did not converge on the
 window counters in two runs of about ten minutes each, nor in 300 s with the
@@ -1399,10 +1398,10 @@ equivalent, and eqy reported it.
        ``lb_seq`` asserts (``a_apb_start_allowed``), so the dropped term never
        matters in ``lb_core``. No proof of the pair was made.
 
-In the final two-core run of ``.ci/run`` (section Continuous integration),
-``make mutants`` took 1,415 s. It killed 24 mutants, proved m11, m23, m30 and
-m32 equivalent and printed the two waivers, so it counted 28 passed and 0
-failed.
+In the last two-core run of ``.ci/run`` (section Continuous integration),
+``make mutants`` ran the rows of all three blocks in 1,266 s. Of the logic
+BIST's 30 it killed 24, proved m11, m23, m30 and m32 equivalent and printed
+the two waivers.
 
 m35 gives ``chan_out`` a reset value of ones, which the specification had left
 open, and it first survived ``decomp``. The specification now says that a
@@ -1623,28 +1622,24 @@ when two ``acc`` mutants were built one after the other in the same folder).
 link, the lint and the simulation of a mutant run on one core and would
 otherwise leave the second core idle while its compilers wait.
 
+The memory BIST's and the lockstep comparator's testbenches are compiled by
+the runner with ``OPT_FAST`` and ``OPT_GLOBAL`` at ``-O1`` and the slow files at
+``-O0``, because their tests run for seconds and an ``-O2`` build cost more
+than it saved. The analysis unit testbench is built at ``-O1`` and the queue
+unit testbench at ``-O0``, both from the repository root. The eqy proofs of
+equivalent mutants split the miter into one partition per matched signal
+(``group * \1``), so the unmatched state of a unit only enters the partitions
+that read it. ``make formal`` runs one proof per core, and ``make mutants``
+starts the eqy proofs and the mutants with the longest tests first. Both
+runners print the CPU time (user and system) of each test, build, mutant and
+proof.
+
 The table gives the last run of ``.ci/run``, from a fresh clone with an empty
 HOME, pinned to two cores of the 8-core build machine with ``taskset``, so that
-``nproc`` and the runners saw two. The other cores ran formal and documentation
-work at a load average of 3 to 7. The run installed ``ccache``, which the
-machine lacked, and ended with 92 passed and 0 failed in 3,656 s. It was made
-before the build changes described above, and ``.ci/run`` has not been run on
-two cores since.
-
-The memory BIST and the lockstep comparator have since joined the run, with
-two and six testbench builds, eleven proofs and 60 mutant rows. The last run
-of ``.ci/run``, from a fresh clone with an empty HOME on all 8 cores of the
-machine, shared with two layout runs and the full fault grading at a load
-average of 12 to 25, passed with 197 passed and 0 failed in 4,504 s: test 105 tests in 1,365 s,
-formal 17 proofs and the two known issues apart in 806 s, and mutants 85
-counted and 5 waived in 2,280 s (the eqy proofs of m63 and m64 took 1,099 and
-1,391 s). It used 20,905 s of CPU (user and system, from ``/usr/bin/time``),
-so on two cores it would take at least 10,450 s. A mutant run now builds
-without coverage instrumentation (``LB_NO_COVERAGE``), which took the build of
-the analysis unit testbench from 706 s to 216 s of wall clock at a load
-average of 18 to 28, and the lockstep comparator's top-level testbench from
-193 s to 161 s. A two-core run would exceed two hours, and it has not been
-measured.
+``nproc`` and the runners saw two, while the other cores finished a layout
+and ran a gate-level test. The run ended with 204 passed and
+0 failed in 2,980 s, and used 5,755 s of CPU (user and system, from
+``time``).
 
 .. list-table::
    :header-rows: 1
@@ -1654,31 +1649,31 @@ measured.
      - 2 cores
      - measured by
    * - ``make lint``, each build
-     - 1 s
+     - 0 to 1 s
      - ``.ci/run``
    * - ``make test``
-     - 1,809 s (59 tests)
+     - 1,392 s (112 tests, 2,728 s of CPU)
      - ``.ci/run``
    * - ``make elab``, ``make coverage``
-     - 4 s, 2 s
+     - 5 s, 1 s
      - ``.ci/run``
    * - ``make formal``
-     - 396 s (8 proofs, two of them known issues)
+     - 300 s (19 proofs, two of them known issues)
      - ``.ci/run``
-   * - ``make mutants`` (30 mutants, 4 eqy proofs)
-     - 1,415 s
+   * - ``make mutants`` (90 mutants, 9 eqy proofs)
+     - 1,266 s
      - ``.ci/run``
    * - whole run, with the installs
-     - 3,656 s
+     - 2,980 s
      - ``.ci/run``
 
 The run ends well inside the two hours that a run may take on two cores, but
 it misses the aims of half an hour in all and ten minutes for lint, test and
 elab. ``make test`` and ``make mutants`` take most of the time. The longest
-tests (``post_retry``, ``netlist_sig_default``, ``regacc``, ``fault_grade``
-and ``cut``) take several minutes each, builds included, and every mutant
-builds and runs its unit test again, most of it in the Verilator build (about
-50 s for ``acc``, with or without coverage).
+tests (``post_retry``, ``netlist_sig_default``, ``cut``, ``mb_bira``,
+``post_default`` and ``regacc``) take 140 to 320 s of CPU each, builds
+included, and every mutant builds and runs its unit test again. ``make
+formal`` is set by the ``jtag`` proof, which always runs to its 300 s limit.
 
 The build changes were measured on the shared 8-core machine with
 ``LB_JOBS=3`` and an empty ccache, before and after, while other work kept the

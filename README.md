@@ -356,7 +356,7 @@ candidates that were measured.
 | `lb_lockstep_top` layout, slow and fast corners | routed: 8,838 cells (1,412 of them hold buffers), 1,281 µm², every net routed, 0 router DRC violations, worst setup slack +69.0 ps (WC) and +407.4 ps (BC), worst hold slack +30.9 ps (WC) and +19.7 ps (BC) | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_lockstep_top`, self-test, traffic and a mismatch (Verilator) | `main_rst_n` at r + 85, 400 full-rate requests each handed over in 5 cycles, a mismatch on the pair in t + 5 with the 4 requests from it on dropped, STATUS, SYNDROME and COUNT as specified (3,867 cycles, 27,590 checks) | correct | `make gls` |
 | synthesized `lb_lockstep_top` started from X (Icarus) | every control output known from the reset on (3,003 cycles, 2 core releases) | known | `make gls` |
-| `.ci/run` from a fresh clone with an empty HOME | 4,504 s on 8 cores shared with two layout runs and the full fault grading (load average 12 to 25): 197 passed, 0 failed (test 1,365 s with 105 tests, formal 806 s, mutants 2,280 s with 85 counted and 5 waived). It used 20,905 s of CPU (user and system), so on two cores it would take at least 10,450 s. Not measured on two cores | well inside two hours on two cores, aim half an hour | `.ci/run` |
+| `.ci/run` from a fresh clone with an empty HOME, pinned to two cores | 2,980 s: 204 passed, 0 failed (lint 1 s a build, test 1,392 s with 112 tests, elab 5 s, coverage 1 s, formal 300 s, mutants 1,266 s with 85 counted and 5 waived), 5,755 s of CPU | well inside two hours on two cores, aim half an hour (missed), ten minutes for lint, test and elab (missed) | `.ci/run` |
 
 ## Known issues
 
@@ -468,10 +468,8 @@ split of the undetected faults.
   waits for a grant that never comes, so every register write over JTAG is
   refused. It checks the TAP, JTAG reads and the refusals on gates, but not a
   performed JTAG write.
-- `.ci/run` has not been measured on two cores since the memory BIST and the
-  lockstep comparator joined it (the last two-core figure, 3,656 s, is of the
-  logic BIST alone). Its last run took 4,504 s on 8 shared cores and used
-  20,905 s of CPU, so on two cores it would take at least 10,450 s, over the
-  two hours that a run may take there. The mutant runs now build without
-  coverage (the analysis unit testbench from 706 s to 216 s), but the builds
-  and mutant runs must be shortened further for a two-core machine.
+- `.ci/run` takes 2,980 s on two cores, well inside two hours, but it misses
+  the aims of half an hour in all and ten minutes for lint, test and elab
+  (about 23 minutes). The longest tests are the exact-cycle POST runs and the
+  builds of the field and manufacturing testbenches, and `make formal` spends
+  300 s on the undecided `jtag` proof.
