@@ -340,7 +340,7 @@ candidates that were measured.
 | `rtl/` line and branch coverage, `lb_mbist_top` | 100% of lines (562 of 562), 100% of branches (362 of 362), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
 | cover points of the memory BIST test plan | 49 of 49 hit | every one | `make coverage` |
 | memory BIST formal proofs | remap and functional port full (PDR); analysis covers its fails bounded at depth 32; run length bounded at depth 58 (fixed program) and 36 (free program) | every proof decided and passing | `make formal` |
-| memory BIST deliberate test bugs (mutants) | 30 drawn for the block, all joined: 24 killed, 4 proved equivalent by eqy (m39, m45, m63, m64), 2 waived (m61, m62). The 11 analysis unit rows were run with `scripts/mutants.py run` (10 killed, m64 proved equivalent in 2,491 s on the loaded machine), the others in the last `.ci/run` of the block | at most 2 waived | `make mutants` |
+| memory BIST deliberate test bugs (mutants) | 30 drawn for the block, all joined: 24 killed, 4 proved equivalent by eqy (m39, m45, m63, m64), 2 waived (m61, m62), all in the last `.ci/run` | at most 2 waived | `make mutants` |
 | `lb_mbist_top` synthesis on ASAP7, 600 MHz, before placement | 23,687 cells (three macros included), 7,081 µm² (3,772 of them macros), worst setup slack +356 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mbist_top` layout, slow and fast corners | routed: 27,312 standard cells and the three macros, 3,635 µm² of standard cells, every net routed, 0 router DRC violations, worst setup slack +59.1 ps (WC) and +351.2 ps (BC), worst hold slack +35.7 ps (WC) and +18.6 ps (BC) | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_mbist_top`, POST with a repairable fault map, then functional traffic | repaired and verified (memory 1: spare row 0 for row 40, spare IO 0 for column 5), 26,562 cycles as the formula gives, 7,220 writes and 4,698 reads all correct | correct | `make gls` |
