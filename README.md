@@ -398,6 +398,10 @@ split of the undetected faults.
   runs fast and then slower than `tck` within one reset report, RESULT 3 comes
   one `tck` edge past the bound. This lies outside the specification's `clk`
   of at least ten times `tck`, so other ratios are unchecked.
+- The JTAG proofs check that no access is lost or performed twice and the
+  RESULT bounds, but not the `tck` edge at which a request rises. That edge is
+  checked by the bridge's assertion `a_request_at_update` and by
+  `jtag_stopped_tck`, which stops `tck` low only, never high.
 - Two logic BIST mutants are waived (m05 and m19), each equivalent only inside
   `lb_core`. A miter of two copies of `lb_core` proved m19 in the field build
   only and did not decide m05.
@@ -417,7 +421,10 @@ split of the undetected faults.
   register keeps the flipped value until the self-test after the next core
   reset clears containment and the register is loaded again, or until
   `rst_n`. The error pair and
-  QUEUE_ERROR report it, as the specification says.
+  QUEUE_ERROR report it, as the specification says. In the same way, a
+  compare path that fails the self-test on a side-band bit can load
+  `sys_side` with the flipped reset word in the cycle in which the walk
+  fails, and the error pair rises in that cycle.
 - The lockstep gate-level tests run on the netlist before placement in zero
   delay, in the default configuration, without a core reset in the Verilator
   test and without parity, protocol or self-test errors.
