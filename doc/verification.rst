@@ -2268,11 +2268,15 @@ Known issues
      - Each is equivalent only inside ``lb_core``, and a miter of two copies of
        ``lb_core`` did not decide within the time a mutant may take (see
        Mutants).
-   * - CI time on two cores
-     - ``.ci/run`` took 3,656 s on two cores before the memory BIST and the
-       lockstep comparator joined it, and has not been measured on two cores
-       since. The last run used 20,905 s of CPU, so it would take at least
-       10,450 s there, over two hours (see Continuous integration).
+   * - CI aims missed on two cores
+     - ``.ci/run`` takes 2,980 s on two cores, well inside two hours, but
+       misses the aims of half an hour in all and ten minutes for lint, test
+       and elab, which take about 23 minutes (see Continuous integration).
+   * - request edge of the JTAG bridge not proven
+     - The JTAG proofs check that no access is lost or performed twice and
+       the RESULT bounds, but not the ``tck`` edge at which a request rises.
+       The assertion ``a_request_at_update`` and ``jtag_stopped_tck`` check
+       that edge, and the test stops ``tck`` low only.
    * - proofs from a free state
      - Every proof starts from a free state, and a transition fault is proven
        only when each domain is closed by its launch miter or by its
@@ -2330,3 +2334,8 @@ Known issues
      - Verilator 5.052 runs the ASAP7 UDP flop models so that a two-flop chain
        shifts in one edge, so ``DFFASRHQNx1``, ``DFFHQx4`` and ``DLLx1`` are
        behavioural models in ``gls_post``. Only ``gls_xreset`` (Icarus) runs them.
+   * - ``gls_jtag`` performs no JTAG write
+     - The ``lb_mfg`` netlist starts the default POST at reset release, and
+       the test keeps the grant low, so every register write over JTAG is
+       refused. The TAP, JTAG reads and the refusals are checked on gates,
+       a performed JTAG write is not.
