@@ -690,6 +690,8 @@ every test passed except ``ls_fault_hooks``, which has passed since its
 ``scripts/rtl_coverage.py --tests build/verifier2 --builds lb_lockstep_top``
 passed with 100% of the lines and branches of ``lb_lockstep_top`` (214 lines,
 124 branches) and every ``cp_ls_`` point hit at least once (37 points).
+In the last two-core ``.ci/run`` the list holds 34 tests, the three
+``inject_real`` rows included, and every one passed with the same coverage.
 
 Note that a ``sys_side`` parity error is seen in one cycle only, because the
 specification has the parity taken afresh from the register at the end of
