@@ -153,14 +153,16 @@ record is applied to every functional access (section Repair).
 
 The controller takes a memory with its own bit on the test bus and holds every
 memory with its hold bit (section Start). Beside the own bit, the test bus
-carries a free bit per memory, which the controller registers high when
-neither own nor hold is set. ``ready`` falls in the cycle after the own bit
-reaches the collar. It rises, and it follows the hold, only through a two-flop
-synchronizer in the collar that takes the free bit alone, because a controller
-reset can change own and free at any time. Exactly, ``ready`` is high in cycle
-n when the collar has been out of reset in cycles n − 3 to n, own was low in
-cycle n − 1, and own and hold were both low in cycle n − 3. The table gives the
-resulting cycles.
+carries a free bit per memory, which the controller registers low while own or
+hold is set and in the two cycles before own is set, and high otherwise. For a
+TAKE slot t, free is low from cycle t − 1 and own high from cycle t + 1.
+``ready`` follows the free bit through a two-flop synchronizer in the collar
+that takes that bit alone, because a controller reset can change own and free
+at any time. Since free falls two cycles before own rises, the synchronizer
+output is low in every cycle in which own is high, and a reset that clears own
+never changes what ``ready`` loads. Exactly, ``ready`` is high in cycle n when
+the collar has been out of reset in cycles n − 3 to n and free was high in
+cycle n − 3. The table gives the resulting cycles.
 
 .. list-table::
    :header-rows: 1
@@ -189,11 +191,21 @@ controller reset the synchronizer can take one more cycle on silicon, because
 the reset is asserted asynchronously, so c + 3 in the table is then c + 3 or
 c + 4. In simulation it is c + 3.
 
-Near a TAKE slot t the exact rule decides. With ``rst_n`` asserted in cycle t
-or t + 1 the ``ready`` of the memory being taken never falls. With ``rst_n``
-asserted in cycle t + 2 it is low in t + 2, high in t + 3, low in t + 4 and
-high from t + 5. A request accepted in t + 3 is served as usual, because the
-memory was already given back.
+Near a TAKE slot t the exact rule decides, with POST disabled. The reset
+raises free in the cycle c of its assertion and clears own, so the rule gives,
+for the memory being taken:
+
+* With ``rst_n`` asserted in cycle t − 2 or earlier free never falls, and
+  ``ready`` stays high.
+* In cycle t − 1 free is low in t − 1 alone, and ``ready`` stays high (on
+  silicon it can be low in t + 2 alone).
+* In cycle t ``ready`` is low in t + 2 and high from t + 3.
+* In cycle t + 1 it is low in t + 2 and t + 3 and high from t + 4.
+* In cycle t + 2 it is low from t + 2 and high from t + 5.
+
+From cycle t on this is the row "``rst_n`` asserted in cycle c" of the table,
+high again from c + 3 (on silicon c + 3 or c + 4), and ``ready`` never rises
+between t + 2 and that cycle.
 
 A request accepted before ``ready`` falls is completed normally, before any
 test operation reaches the memory. A March test destroys the contents of every
@@ -537,7 +549,10 @@ issued up to slot a. No record or result is written in slot a + 1 or
 later. ``busy`` stays high through cycle a + T_ABORT and falls in cycle a +
 T_ABORT + 1, with DONE and ABORTED set and PASS and FAIL clear. A memory taken
 at the abort is given back in slot a + T_PASS + 1, so its ``ready`` is high
-again from cycle a + T_PASS + 5, and its contents are undefined. Every record is left as it
+again from cycle a + T_PASS + 5, and its contents are undefined. An abort in
+the cycle before a TAKE slot (a = t − 1) takes no memory, but free of the
+memory that slot would take is already low in cycle a, so that memory's
+``ready`` is low in cycle a + 3 alone. Every record is left as it
 was or as the run wrote it. An abort while idle, in a start cycle
 or while a run is already aborting does nothing.
 
@@ -701,7 +716,9 @@ each bit of the test bus in one direction only. The free bits fall with POST
 enabled and rise without it, and every other bit falls, so each collar sees a
 give-back. With ``rst_n`` asserted in cycle c and POST disabled, ``ready`` of
 the memory under test is high again from cycle c + 3, and the ``ready`` of
-every other memory does not change. With POST enabled the reset raises the
+every other memory does not change, except that on silicon the memory whose
+TAKE slot is c + 1 can be low in cycle c + 3 alone (section Functional port).
+With POST enabled the reset raises the
 hold, and every ``ready`` is low from cycle c + 3 until the POST ends (section
 Start). The memory under test is left with undefined contents, and so are its
 spare rows. A memory whose TAKE slot t is cycle c or c − 1 is not yet under
@@ -764,6 +781,11 @@ Requests that meet
    * - controller reset while a memory is taken
      - the memory is given back, ``ready`` high again from cycle c + 3 (with
        POST enabled, every port is held from cycle c + 3 instead)
+   * - controller reset in the two cycles before a TAKE slot t
+     - the memory is not taken, and ``ready`` stays high (on silicon it can
+       be low in cycle t + 2 alone after a reset in t − 1)
+   * - abort in the cycle before a TAKE slot t
+     - the memory is not taken, and its ``ready`` is low in cycle t + 2 alone
    * - controller reset in the cycle a record write is on the test bus
      - that memory's record is undefined (each bit old, written or zero), every
        other record is kept

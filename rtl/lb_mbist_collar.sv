@@ -452,6 +452,15 @@ module lb_mbist_collar
   a_ready_released :
   assert property (p_ready_released);
 
+  // The controller lowers free two cycles before it raises own, so the
+  // synchronizer output is low whenever own is high, and a controller reset
+  // that clears own never moves the input of the ready flop
+  property p_own_released;
+    @(posedge clk) disable iff (!rst_n) bus_req.own[INDEX] |-> !released;
+  endproperty
+  a_own_released :
+  assert property (p_own_released);
+
   property p_ready_taken;
     @(posedge clk) disable iff (!rst_n) bus_req.own[INDEX] |=> !ready;
   endproperty

@@ -587,21 +587,33 @@ module lb_mbist_seq
   logic                 rec_write;
   logic     [MEM_W-1:0] rec_mem;
 
+  logic                 taking;
+  logic     [MEM_W-1:0] take_mem;
+
   assign rec_write = rec_slot || (rec_commit && !busy);
   assign rec_mem   = busy ? mem_q : rec_sel;
   assign hold_d    = hold_q && !run_last && !check_fail;
+
+  // The last two slots before a TAKE slot t, in which the free bit of the
+  // memory to be taken is registered low ahead of its own bit
+  assign taking    = ((phase_q == SEQ_START) || (phase_q == SEQ_GIVE)) && (slot_q < SLOT_W'(2))
+      && (left_q != '0) && !abort_take;
+  assign take_mem  = lowest_mem(left_q);
 
   // Every collar has its own own, free, op_valid and rec_write bit, so no
   // collar decodes a memory number that a controller reset can change under
   // it. The free bit is registered here rather than formed in the collar from
   // own and hold, because a reset lowers own and raises hold at once and the
-  // gate between them could glitch into the collar's synchronizer. The
-  // analysis record is empty when the raw pass was clean or unrepairable.
+  // gate between them could glitch into the collar's synchronizer. It falls
+  // two cycles before own rises, so the collar's synchronizer output is
+  // already low whenever own is high, and a reset that clears own never moves
+  // the input of the collar's ready flop. The analysis record is empty when
+  // the raw pass was clean or unrepairable.
   always_comb begin
     bus_d = '0;
     for (int m = 0; m < int'(NUM_MEMS); m++) begin
       bus_d.own[m]       = owning && (mem_q == MEM_W'(m));
-      bus_d.free[m]      = !(hold_d || bus_d.own[m]);
+      bus_d.free[m]      = !(hold_d || bus_d.own[m] || (taking && (take_mem == MEM_W'(m))));
       bus_d.op_valid[m]  = op_valid && (mem_q == MEM_W'(m));
       bus_d.rec_write[m] = rec_write && (rec_mem == MEM_W'(m));
     end
@@ -729,12 +741,40 @@ module lb_mbist_seq
   a_hold_only_from_reset :
   assert property (p_hold_only_from_reset);
 
-  // Free is high exactly when neither hold nor own is set
+  // Free is high exactly when neither hold nor own is set and no take of the
+  // memory follows within two cycles, and it is low in the two cycles before
+  // own rises
+  logic [NUM_MEMS-1:0] taking_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taking_q <= '0;
+    end else begin
+      for (int m = 0; m < int'(NUM_MEMS); m++) begin
+        taking_q[m] <= taking && (take_mem == MEM_W'(m));
+      end
+    end
+  end
+
   property p_free;
-    @(posedge clk) disable iff (!rst_n) bus_q.free == (hold_q ? '0 : ~bus_q.own);
+    @(posedge clk) disable iff (!rst_n) bus_q.free == (hold_q ? '0 : ~(bus_q.own | taking_q));
   endproperty
   a_free :
   assert property (p_free);
+
+  for (genvar m = 0; m < int'(NUM_MEMS); m++) begin : g_free_before_own
+    property p_free_before_own;
+      @(posedge clk) disable iff (!rst_n) $rose(
+          bus_q.own[m]
+      ) |-> !$past(
+          bus_q.free[m]
+      ) && !$past(
+          bus_q.free[m], 2
+      );
+    endproperty
+    a_free_before_own :
+    assert property (p_free_before_own);
+  end
 
   // At most one memory's bits are high, so a reset lowers one collar's bits alone
   logic one_memory;
