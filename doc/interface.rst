@@ -361,9 +361,13 @@ loses.
   dropped and sets STATUS.MISSED_TICK. A TIMER_PERIOD of zero gives no start.
   A write to TIMER_PRESCALE or TIMER_PERIOD while the timer runs takes effect
   at its next reload. The timer counts from the first cycle in which PERIOD_EN
-  reads 1. The prescaler reloads TIMER_PRESCALE at every tick. The period
-  counter reloads TIMER_PERIOD at every periodic start, and at every tick
-  while it holds zero. Both reload while PERIOD_EN is clear.
+  reads 1. A tick is the cycle in which the prescaler has counted
+  TIMER_PRESCALE + 1 cycles, and the periodic start that it raises follows in
+  the next cycle. The prescaler reloads TIMER_PRESCALE at every tick. The
+  period counter reloads TIMER_PERIOD at the tick that raises a periodic
+  start, and at every tick while it holds zero. Both reload while PERIOD_EN is
+  clear. A TIMER_PRESCALE or TIMER_PERIOD write whose access phase is in cycle
+  w is taken by the first reload from cycle w + 1 on.
 
 A periodic start can be accepted in the cycle of an accepted APB write to a
 program register, because BUSY is still clear in that cycle. The write takes
