@@ -148,6 +148,8 @@ record is applied to every functional access (section Repair).
 * while ``fn_rst_n[m]`` is asserted and in the first three cycles after its
   release,
 * while the memory is taken by a test (section Run),
+* after a TAKE slot that a controller reset or an abort cancels, in the
+  cycles given below and in section Abort,
 * with POST enabled, from the third cycle after the assertion of ``rst_n``
   until the POST ends, for every memory (section Start).
 
@@ -155,7 +157,8 @@ The controller takes a memory with its own bit on the test bus and holds every
 memory with its hold bit (section Start). Beside the own bit, the test bus
 carries a free bit per memory, which the controller registers low while own or
 hold is set and in the two cycles before own is set, and high otherwise. For a
-TAKE slot t, free is low from cycle t − 1 and own high from cycle t + 1.
+TAKE slot t, free is low from cycle t − 1 and own high from cycle t + 1. An
+abort in cycle t − 1 cancels the take after free has fallen (section Abort).
 ``ready`` follows the free bit through a two-flop synchronizer in the collar
 that takes that bit alone, because a controller reset can change own and free
 at any time. Since free falls two cycles before own rises, the synchronizer
@@ -197,8 +200,9 @@ for the memory being taken:
 
 * With ``rst_n`` asserted in cycle t − 2 or earlier free never falls, and
   ``ready`` stays high.
-* In cycle t − 1 free is low in t − 1 alone, and ``ready`` stays high (on
-  silicon it can be low in t + 2 alone).
+* In cycle t − 1 free rises again at the reset, before the synchronizer
+  samples it, and ``ready`` stays high (on silicon it can be low in t + 2
+  alone).
 * In cycle t ``ready`` is low in t + 2 and high from t + 3.
 * In cycle t + 1 it is low in t + 2 and t + 3 and high from t + 4.
 * In cycle t + 2 it is low from t + 2 and high from t + 5.
@@ -552,7 +556,8 @@ at the abort is given back in slot a + T_PASS + 1, so its ``ready`` is high
 again from cycle a + T_PASS + 5, and its contents are undefined. An abort in
 the cycle before a TAKE slot (a = t − 1) takes no memory, but free of the
 memory that slot would take is already low in cycle a, so that memory's
-``ready`` is low in cycle a + 3 alone. Every record is left as it
+``ready`` is low in cycle a + 3, unless another rule keeps it low longer.
+Every record is left as it
 was or as the run wrote it. An abort while idle, in a start cycle
 or while a run is already aborting does nothing.
 
@@ -715,9 +720,10 @@ its reset value, ends any run at once and gives every memory back. It moves
 each bit of the test bus in one direction only. The free bits fall with POST
 enabled and rise without it, and every other bit falls, so each collar sees a
 give-back. With ``rst_n`` asserted in cycle c and POST disabled, ``ready`` of
-the memory under test is high again from cycle c + 3, and the ``ready`` of
-every other memory does not change, except that on silicon the memory whose
-TAKE slot is c + 1 can be low in cycle c + 3 alone (section Functional port).
+the memory under test, and of a memory whose TAKE slot is c or c − 1, is high
+again from cycle c + 3. The ``ready`` of every other memory does not change,
+except that on silicon the memory whose TAKE slot is c + 1 can be low in cycle
+c + 3 alone (section Functional port).
 With POST enabled the reset raises the
 hold, and every ``ready`` is low from cycle c + 3 until the POST ends (section
 Start). The memory under test is left with undefined contents, and so are its
@@ -782,10 +788,10 @@ Requests that meet
      - the memory is given back, ``ready`` high again from cycle c + 3 (with
        POST enabled, every port is held from cycle c + 3 instead)
    * - controller reset in the two cycles before a TAKE slot t
-     - the memory is not taken, and ``ready`` stays high (on silicon it can
-       be low in cycle t + 2 alone after a reset in t − 1)
+     - the memory is not taken, and with POST disabled ``ready`` stays high
+       (on silicon it can be low in cycle t + 2 alone after a reset in t − 1)
    * - abort in the cycle before a TAKE slot t
-     - the memory is not taken, and its ``ready`` is low in cycle t + 2 alone
+     - the memory is not taken, and its ``ready`` is low in cycle t + 2
    * - controller reset in the cycle a record write is on the test bus
      - that memory's record is undefined (each bit old, written or zero), every
        other record is kept

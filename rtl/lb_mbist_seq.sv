@@ -591,14 +591,23 @@ module lb_mbist_seq
   logic     [MEM_W-1:0] take_mem;
 
   assign rec_write = rec_slot || (rec_commit && !busy);
-  assign rec_mem   = busy ? mem_q : rec_sel;
-  assign hold_d    = hold_q && !run_last && !check_fail;
+  assign rec_mem = busy ? mem_q : rec_sel;
+  assign hold_d = hold_q && !run_last && !check_fail;
 
   // The last two slots before a TAKE slot t, in which the free bit of the
   // memory to be taken is registered low ahead of its own bit
   assign taking    = ((phase_q == SEQ_START) || (phase_q == SEQ_GIVE)) && (slot_q < SLOT_W'(2))
       && (left_q != '0) && !abort_take;
-  assign take_mem  = lowest_mem(left_q);
+  assign take_mem = lowest_mem(left_q);
+
+  // Elaboration check
+  if (T_START < 2 || T_GIVE < 2) begin : g_bad_take_lead
+    $error(
+        "lb_mbist_seq: T_START is %0d and T_GIVE %0d, free needs two slots before a TAKE slot",
+        T_START,
+        T_GIVE
+    );
+  end
 
   // Every collar has its own own, free, op_valid and rec_write bit, so no
   // collar decodes a memory number that a controller reset can change under
