@@ -39,7 +39,8 @@ Test bus
    * - ``own[m]``
      - memory m is taken by a test
    * - ``free[m]``
-     - memory m is neither taken nor held off by the POST hold
+     - memory m is neither taken nor held off by the POST hold, and is not
+       about to be taken
    * - ``op_valid[m]``
      - a test operation for memory m
    * - ``op_write``
@@ -252,8 +253,8 @@ when the agen reports the end of the pass's last job.
      - what happens
    * - START
      - T_START
-     - nothing reaches the bus, so a commit taken in the start cycle lands
-       first
+     - no operation or record reaches the bus, so a commit taken in the
+       start cycle lands first. ``free`` of the first memory falls
    * - TAKE
      - T_TAKE
      - ``own`` is set for memory ``mem``, ``bira_clear`` pulses in the first
@@ -269,7 +270,7 @@ when the agen reports the end of the pass's last job.
      - record write in slot REC_SLOT (counted from 0), verify decision
    * - GIVE
      - T_GIVE
-     - ``own`` is clear, the next selected memory follows
+     - ``own`` is clear and ``free`` of the next selected memory falls
    * - END
      - T_END
      - DONE, PASS and FAIL are written in the last slot
@@ -340,9 +341,11 @@ The sequencer builds the bus register input field by field each cycle:
      - TAKE through the verify drain, or through the abort drain, for the
        memory under test
    * - ``free[m]``
-     - neither the next ``own[m]`` nor the next hold, where the hold is a
-       flop of its own that resets to ``post_enable`` and clears in the last
-       busy slot of the run (or at a start that fails the check)
+     - neither the next ``own[m]``, nor the next hold, nor a take of memory m
+       announced in the last two slots of START or GIVE (``taking``), which an
+       abort in the same slot cancels. The hold is a flop of its own that
+       resets to ``post_enable`` and clears in the last busy slot of the run
+       (or at a start that fails the check)
    * - ``op_valid[m]``
      - the agen's operation of this slot, for the memory under test
    * - other ``op_*``
@@ -357,10 +360,10 @@ their whole cycle, so the bus stays at one register stage at 600 MHz. The
 analysis record is ``bira_rec`` when the raw pass failed and the analysis
 found a repair, and the empty record otherwise. Because the hold clears in the
 last busy slot s + T, the collars release ``ready`` in cycle s + T + 4, which
-is e + 3 for the first idle cycle e. ``free[m]`` comes from the same next
-values as ``own[m]``, so it reaches the collar in the cycle that a gate on the
-registered bits would give, and it resets to ``!post_enable``, the value that
-the hold and ``own[m]`` give in reset.
+is e + 3 for the first idle cycle e. ``free[m]`` falls two slots ahead of
+``own[m]`` at a take, rises with the fall of ``own[m]`` at a give-back, and
+resets to ``!post_enable``, the value that the hold and ``own[m]`` give in
+reset (section Reset crossing).
 
 Start, abort and results
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -605,30 +608,37 @@ the access stage never carries two accesses at once.
 
 ``ready`` is a flop of its own. An ``lb_sync`` synchronizer takes the
 collar's ``free`` bit straight from the bus, and ``ready`` is loaded every
-cycle with the synchronizer output ANDed with the inverse of the own bit. So
-``ready`` falls in the cycle after a take reaches the collar, while it rises
-only two cycles after ``free`` has risen and follows the hold only through the
-synchronizer (section Reset crossing). Both ``ready`` and the synchronizer
-reset low, so the port refuses requests while the collar is in reset and in
-the first three cycles after the release, and a collar released while its
-controller is still in reset with POST sees the hold before it could open. The
-user and the accept logic read the same flop, so they always agree on
-acceptance. The assertion ``a_ready_released`` checks that ``ready`` rises
-only in a cycle after the synchronizer output was high and the own bit low,
-``a_ready_taken`` that it is low in the cycle after the own bit was set, and
+cycle with the synchronizer output ANDed with the inverse of the own bit. For
+a TAKE slot t the controller lowers ``free`` from cycle t − 1 and raises own
+from t + 1, so in cycle t + 1 the synchronizer output falls as own rises, and
+``ready`` falls in t + 2. After a give-back in GIVE slot g, ``free`` is high
+from g + 1 and ``ready`` from g + 4. The hold reaches ``ready`` only through
+the synchronizer. Own never decides the flop's input alone, because the
+synchronizer output is already low whenever own is high (section Reset
+crossing). Both ``ready`` and the synchronizer reset low, so the port
+refuses requests while the collar is in reset and in the first three cycles
+after the release, and a collar released while its controller is still in
+reset with POST sees the hold before it could open. The user and the accept
+logic read the same flop, so they always agree on acceptance.
+
+The assertion ``a_ready_released`` checks that ``ready`` rises only in a
+cycle after the synchronizer output was high and the own bit low,
+``a_ready_taken`` that it is low in the cycle after the own bit was set,
 ``a_ready_held`` that it is low in the cycle after the synchronizer output was
-low. For example, a controller reset asserted in cycle t + 2 after a TAKE
-slot t clears the own bit while the synchronizer still shows the ``free`` of
-cycle t, so ``ready`` is high in t + 3 and low again in t + 4, a legal pulse
-that the three assertions allow.
+low, and ``a_own_released`` that the synchronizer output is low in every
+cycle in which the own bit is high. For example, a controller reset asserted
+in cycle t + 1 clears the own bit while the synchronizer output is already
+low, so the input of ``ready`` stays low. ``ready`` is low in t + 2 and t + 3
+and rises in t + 4, the cycle after the synchronizer shows the ``free`` that
+the reset raised.
 
 Sharing the macro
 ~~~~~~~~~~~~~~~~~
 
 The take and the first test operation are four slots apart, and that is what
-keeps the two ports off each other. With TAKE in slot t, ``own`` reaches the
-collar's copy in cycle t + 2, so the last request can be accepted in cycle
-t + 1 and drives the macro in cycle t + 2. The first operation of the following
+keeps the two ports off each other. With TAKE in slot t, ``ready`` is low
+from cycle t + 2, so the last request can be accepted in cycle t + 1 and
+drives the macro in cycle t + 2. The first operation of the following
 pass is issued in slot t + 4 and drives the macro in cycle t + 6. Its read
 returns in cycle t + 8, well after the last functional word has gone out in
 cycle t + 4. We assert that a test operation and a functional access never
@@ -699,9 +709,11 @@ The controller and the collars share ``clk`` but not their resets. A
 controller reset is asserted asynchronously and clears the bus register at
 once, so every bus field that it changes can change at any point of a cycle,
 while the collar's flops go on sampling it. We arrange the bus so that a
-controller reset moves every bit in one direction only, and no bit that a
-reset moves reaches a synchronizer through a gate. Then we go through every
-collar flop that samples the bus.
+controller reset moves every bit in one direction only, no bit that a reset
+moves reaches a synchronizer through a gate, and no collar flop outside a
+synchronizer has an input that a reset can move, except in the memory under
+test and in a record being written. Then we go through every collar flop that
+samples the bus.
 
 Take the first case that the review found: memory 2 is under test with an
 operation on the bus, while memories 0 and 1 serve their users. With a shared
@@ -724,6 +736,21 @@ is never set, and a single edge, either way, is what a synchronizer handles.
 The elaboration of ``lb_mbist_top`` checks this structure (section
 Integration).
 
+The third case is the take. If ``free[m]`` fell together with the rise of
+``own[m]``, the synchronizer would still show the high ``free`` of cycles
+t − 1 and t in t + 1 and t + 2, and own alone would hold the input of
+``ready`` low. A reset in either cycle would clear own and raise that input
+at any point of the cycle, and a reset close to the clock edge could leave
+``ready`` metastable, so the user and the accept logic could disagree on a
+request. So the controller lowers ``free[m]`` in the last two slots of START
+or GIVE, ahead of the TAKE slot t. At the collar ``free[m]`` is low from
+cycle t − 1 and the synchronizer output from t + 1, the cycle in which
+``own[m]`` rises. In every cycle in which own is high the synchronizer
+output is already low, and a reset that clears own leaves the input of
+``ready`` low. A reset in t − 1 or t finds own still low and moves at most
+``free[m]``, which the synchronizer takes. ``ready`` still falls in t + 2,
+and no slot is added to the run.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 20 56
@@ -734,15 +761,17 @@ Integration).
    * - ``ready``
      - ``own[m]``, the synchronizer output
      - ``ready`` loads the synchronizer output AND NOT ``own[m]``. A reset can
-       only lower ``own[m]``. Once it has been high for two edges the
-       synchronizer output is low, so the flop's input stays low while
-       ``own[m]`` falls, and ``ready`` then rises from the synchronizer alone.
+       only lower ``own[m]``, which is high from t + 1 to the give-back. In
+       all those cycles the synchronizer output is low, so the flop's input is
+       low on both sides of the reset, and ``ready`` then rises from the
+       synchronizer alone.
    * - ``u_release`` first flop
      - ``free[m]``
-     - one controller flop that a reset moves one way only. The first flop of
-       the synchronizer may go metastable and has a whole cycle to settle
-       before its second flop samples it, so ``ready`` changes at most one
-       cycle late (c + 4 for c + 3).
+     - one controller flop that a reset moves one way only, in any cycle in
+       which it differs from its reset value. The first flop of the
+       synchronizer may go metastable and has a whole cycle to settle before
+       its second flop samples it, so ``ready`` changes at most one cycle
+       late (c + 4 for c + 3).
    * - ``test_valid``
      - ``op_valid[m]``
      - stays low for every memory but the one under test. For that memory the
@@ -775,6 +804,25 @@ specification makes the record and the two functional accesses that meet
 such a reset undefined, since a commit under traffic already moves the
 columns under the user.
 
+Near a take the outcome of a reset or an abort depends on the synchronizer
+alone. For example, with POST disabled, a reset in t − 1 raises ``free[m]``
+in the cycle in which it fell. In simulation ``ready`` stays high, while on
+silicon the first flop can take the low, and ``ready`` is then low in t + 2
+alone. An abort in t − 1 leaves the same one-cycle low in ``free[m]``, and
+``ready`` is low in t + 2 in simulation too. The specification gives the
+outcome for every cycle from t − 2 to t + 2 (Lindsborg memory BIST interface
+specification, section Functional port).
+
+The lead of ``free`` is exactly the depth of the synchronizer, so the path
+from the ``free`` flop to the synchronizer must stay an ordinary timed path.
+A false path or a multicycle exception there could let the first flop take
+the fall of t − 1 one cycle late, and the synchronizer output would still be
+high in t + 1 with own set. A synchronizer cell with a third flop would need
+``free`` to fall one slot earlier for the same reason. The metastability
+model of ``lb_sync`` (``+lb_sync_random``) delays any change of its input,
+including one launched by a clock edge, so ``a_own_released`` fails under it
+at a take, and no memory BIST test runs with it.
+
 In the other direction the controller samples the collars' responses, which
 a collar reset clears asynchronously. ``lb_mbist_cmp`` registers
 ``bus_rsp[m].rdata`` only when a read of memory m is at its return stage, and
@@ -783,15 +831,6 @@ never reaches it. A reset of the collar under test can tear the word of that
 read, whose compare the specification leaves undefined. The record readback
 ``bus_rsp[m].rec`` reaches ``prdata`` through gates only, so the APB master is
 the one that samples it, and the specification makes that read undefined.
-
-The crossing leaves one narrow window, which no design can close while
-``ready`` must fall one cycle after a take. An own bit that has just risen can
-be cleared by a reset before the collar samples it, in either of the two
-cycles after the TAKE slot t (t + 1 and t + 2). The synchronizer output still
-shows the ``free`` of cycles t − 1 and t there, which is high, so ``ready``
-can go metastable when the reset lands close to the clock edge. The window is
-two cycles per take, and an integrator who asserts ``rst_n`` synchronously to
-``clk`` closes it.
 
 RAM wrapper
 ~~~~~~~~~~~
