@@ -334,7 +334,7 @@ through ordinary operation, limits, errors, resets and budgets. The budgets
 (March C- at 10 and March SS at 22 operations a word, 896 spare-row flops in
 the default set, 6 sub-analyzers at 2 and 2 spares and 70 at 4 and 4, the
 one-word-a-cycle analysis loop at 600 MHz) came out without a fault. The rows
-marked MB are its findings, except MB6 and MB7, which reviews of the RTL found.
+marked MB are its findings, except MB6 to MB8, which reviews of the RTL found.
 
 .. list-table::
    :header-rows: 1
@@ -419,15 +419,16 @@ marked MB are its findings, except MB6 and MB7, which reviews of the RTL found.
      - high
      - The controller registers one ``own``, ``op_valid`` and ``rec_write`` bit
        per memory, so a collar decodes no memory number and a bit that is low
-       never moves at a reset. ``ready`` falls one cycle after ``own`` as
-       before, and it rises, and takes ``hold``, only through an ``lb_sync``
-       synchronizer, two cycles later than before. The operation fields and
-       the record are loaded only under the
-       memory's own bits, and a reset that meets a record write leaves that
-       record undefined, as the specification states.
+       never moves at a reset. ``ready`` rises, and takes the hold, only
+       through an ``lb_sync`` synchronizer, which adds two cycles to every
+       release, and the bit it synchronizes is ``free`` (MB7), which falls
+       ahead of ``own`` at a take (MB8). The operation fields and the record
+       are loaded only under the memory's own bits, and a reset that meets a
+       record write leaves that record undefined, as the specification
+       states.
      - ``mb_reset_cases`` (controller resets in mid-run, in POST and under
-       traffic, each with an access in the first cycle after it and the new
-       release latency), the collar assertions ``a_ready_released`` and
+       traffic, each with an access in the first cycle after it and the release
+       latency), the collar assertions ``a_ready_released`` and
        ``a_ready_taken`` and ``a_ready_held``, the ``mbist_fn_port`` proof (the
        ``ready`` rule)
    * - MB7
@@ -441,21 +442,48 @@ marked MB are its findings, except MB6 and MB7, which reviews of the RTL found.
        returns a half-tested March word, and a write lands in a memory that
        the POST overwrites. RTL simulation cannot show it.
      - high
-     - The controller registers a ``free`` bit per memory, high when neither
-       the hold nor ``own[m]`` is set, from the same next values, so the
-       ``ready`` timing is unchanged. It resets to ``!post_enable``, so a
-       reset moves it one way only, and the collar's synchronizer takes it
-       alone. A synchronizer for each bit with the gate behind them was not
-       taken, because the two can resolve in different cycles and give the
-       same pulse. ``a_ready_released`` requires the synchronizer output high
-       and ``own`` low in the cycle before ``ready`` rises, which the legal
-       pulses after a controller reset meet.
+     - The controller registers a ``free`` bit per memory, low while the
+       hold or ``own[m]`` is set and in the two cycles before ``own[m]`` is
+       set (MB8), and high otherwise, so the cycles of the ``ready`` table
+       are kept. It resets to ``!post_enable``, so a reset moves it one way
+       only, and the collar's synchronizer takes it alone. A synchronizer for
+       each bit with the gate behind them was not taken, because the two can
+       resolve in different cycles and give the same pulse.
+       ``a_ready_released`` requires the synchronizer output high and
+       ``own`` low in the cycle before ``ready`` rises, which every rise
+       after a controller reset meets.
      - ``make elab-lb_mbist_top`` (``syn/mbist_sync_inputs.ys``: the D pin of
        the first flop of every collar synchronizer is driven by one flop of
        ``lb_mbist`` through wires only, and fails for such a gate),
-       ``mb_take_reset`` (controller reset in t + 2 of a TAKE slot with
+       ``mb_take_reset`` (controller resets next to TAKE and GIVE slots with
        assertions on), ``mb_reset_cases``, the ``mbist_fn_port`` proof (the
        ``ready`` rule), the assertions ``a_free`` and ``a_ready_released``
+   * - MB8
+     - The POST has ended, an APB run takes memory 1 in TAKE slot t, and its
+       user holds ``valid`` high. ``own[1]`` reaches the collar in t + 1,
+       while the synchronizer still shows the high ``free[1]`` of t − 1 and t
+       in t + 1 and t + 2, so ``own[1]`` alone holds the input of ``ready``
+       low. ``rst_n`` asserted in t + 1 close to the edge that ends the cycle
+       clears ``own[1]``, the input rises inside the setup window, and
+       ``ready`` can be metastable in t + 2. The user and the collar's
+       accept logic can resolve it differently, so a write that the user
+       counts as accepted is dropped, or a read that it counts as accepted is
+       never answered. A reset close to the edge that ends t + 2 does the
+       same. RTL simulation cannot show it.
+     - high
+     - The controller registers ``free[m]`` low in the last two slots of START
+       or GIVE before the TAKE slot, so ``free[m]`` is low from t − 1 and
+       ``own[m]`` high from t + 1, and the synchronizer output is low in
+       every cycle in which ``own[m]`` is high. A reset that clears
+       ``own[m]`` no longer moves the input of ``ready``, and a reset in
+       t − 1 or t moves only ``free[m]``, which the synchronizer takes. An
+       abort in those slots cancels the early fall. ``ready`` still falls in
+       t + 2 and the run length is kept. The outcome of a reset in t − 1 to
+       t + 2, and of an abort in t − 1, is stated in the specification.
+     - the collar assertion ``a_own_released``, the controller assertions
+       ``a_free`` and ``a_free_before_own``, ``mb_take_reset`` and
+       ``mb_take_reset_no_post`` (controller reset swept over t − 3 to t + 3
+       of a TAKE slot), FORMAL_TBD, ELAB_TBD
 
 Lockstep comparator
 -------------------
