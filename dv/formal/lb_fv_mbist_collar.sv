@@ -15,6 +15,7 @@ module lb_fv_mbist_collar
     input logic [3:0] fn_wdata,
 
     // Test bus, shaped below into what the controller can send
+    input logic       bus_reset,
     input logic       bus_own,
     input logic       bus_other,
     input logic       bus_hold,
@@ -112,20 +113,26 @@ module lb_fv_mbist_collar
   end
 
   // Test bus as the controller drives it
-  // A test operation comes only after the memory has been taken for OWN_LEAD
-  // cycles, and the memory is given back no sooner than T_PASS cycles after
-  // the last one.
+  // Free is low while own is high and in the two cycles before own rises, and
+  // the environment lowers it ahead of a take with bus_hold. A controller reset
+  // clears own at once and leaves free to the hold, which is set with POST and
+  // clear without it. A test operation comes only after the memory has been
+  // taken for OWN_LEAD cycles, and the memory is given back no sooner than
+  // T_PASS cycles after the last one unless the controller is reset.
   logic [3:0] own_count;
   logic [3:0] since_op;
   logic       own;
+  logic       own_last;
+  logic [1:0] free_last;
   logic       op_valid;
   logic       rec_write;
   bus_req_t   bus_req;
   bus_rsp_t   bus_rsp;
 
-  assign own       = bus_own || (since_op < 4'(T_PASS));
+  assign own = !bus_reset && (own_last || (free_last == '0))
+      && (bus_own || (since_op < 4'(T_PASS)));
   assign op_valid  = bus_op && own && (own_count >= 4'(OWN_LEAD));
-  assign rec_write = bus_rec_write && (own || since_op >= 4'(T_PASS));
+  assign rec_write = bus_rec_write && !bus_reset && (own || since_op >= 4'(T_PASS));
 
   always_ff @(posedge clk) begin
     if (!started) begin
@@ -133,8 +140,14 @@ module lb_fv_mbist_collar
       since_op  <= '1;
     end else begin
       own_count <= !own ? '0 : (own_count == '1) ? own_count : own_count + 1'b1;
-      since_op  <= op_valid ? '0 : (since_op == '1) ? since_op : since_op + 1'b1;
+      since_op  <= bus_reset ? '1 : op_valid ? '0 : (since_op == '1) ? since_op : since_op + 1'b1;
     end
+  end
+
+  // Bus history, free before the first cycle
+  always_ff @(posedge clk) begin
+    own_last  <= own;
+    free_last <= {free_last[0], bus_req.free[0]};
   end
 
   always_comb begin
@@ -388,28 +401,22 @@ module lb_fv_mbist_collar
   assign test_answer_due = answer_ready && rst_n && answer_test;
 
   // Functional port rules
-  // Ready is high in a cycle when own was low one cycle before and own and
-  // hold were both low three cycles before, and a cycle in collar reset counts
-  // as held.
-  logic       free;
-  logic       own_seen;
+  // Ready is high in a cycle when free was high three cycles before, and a
+  // cycle in collar reset counts as held.
   logic [2:0] free_seen;
 
-  assign free = !(bus_hold || bus_req.own[0]);
-
   always_ff @(posedge clk) begin
-    own_seen <= bus_req.own[0];
     if (!rst_n) begin
       free_seen <= '0;
     end else begin
-      free_seen <= {free_seen[1:0], free};
+      free_seen <= {free_seen[1:0], bus_req.free[0]};
     end
   end
 
   logic ready_expected;
   logic fn_rdata_expected;
 
-  assign ready_expected = started && rst_n && !reset_last && !own_seen && free_seen[2];
+  assign ready_expected = started && rst_n && free_seen[2];
 
   // Checks, each one expression
   logic checking;
@@ -422,6 +429,7 @@ module lb_fv_mbist_collar
   logic fn_gathered;
   logic test_gathered;
   logic ready_rule;
+  logic own_released;
   logic rvalid_rule;
 
   assign checking       = started && rst_n && !reset_last;
@@ -440,6 +448,7 @@ module lb_fv_mbist_collar
       || (fn_rsp.rdata == FN_DATA_W'(answer_word));
   assign test_gathered  = !(test_answer_due && answer_known) || (bus_rsp.rdata == answer_word);
   assign ready_rule     = fn_rsp.ready == ready_expected;
+  assign own_released   = !bus_req.own[0] || !u_collar.released;
   assign rvalid_rule    = fn_rsp.rvalid == fn_answer_due;
 
   always_comb begin
@@ -462,10 +471,12 @@ module lb_fv_mbist_collar
       assert (test_gathered);
     end
 
-    // Ready low in reset, the cycle after, and while taken or held, and each
-    // accepted read answered once, FN_READ_LAT cycles on
+    // Ready exactly as free three cycles before and the collar reset give it,
+    // the synchronizer output low whenever own is high, and each accepted read
+    // answered once, FN_READ_LAT cycles on
     if (started && !REMAP) begin
       assert (ready_rule);
+      assert (own_released);
       assert (rvalid_rule);
     end
 `endif
@@ -483,6 +494,7 @@ module lb_fv_mbist_collar
     a_test_gathered: assert property (@(posedge clk) checking |-> test_gathered);
   end else begin : g_port_checks
     a_ready_rule: assert property (@(posedge clk) started |-> ready_rule);
+    a_own_released: assert property (@(posedge clk) started |-> own_released);
     a_rvalid_rule: assert property (@(posedge clk) started |-> rvalid_rule);
   end
 `endif

@@ -10,8 +10,10 @@ module lb_tb_fv_twins;
   always #1 clk = !clk;
 
   // Each harness gets its own reset, asserted now and then for a few cycles
-  logic [5:0] rst_n;
-  int         reset_left[6];
+  localparam int unsigned HARNESSES = 8;
+
+  logic [HARNESSES-1:0] rst_n;
+  int                   reset_left[HARNESSES];
 
   // Analysis
   logic       clear_in;
@@ -27,6 +29,7 @@ module lb_tb_fv_twins;
   logic                            fn_write;
   logic [3:0]                      fn_addr;
   logic [3:0]                      fn_wdata;
+  logic                            bus_reset;
   logic                            bus_own;
   logic                            bus_other;
   logic                            bus_hold;
@@ -57,6 +60,17 @@ module lb_tb_fv_twins;
   logic [7:0] ops_in;
   logic [1:0] backgrounds_in;
   logic       row_fast_in;
+
+  // Test bus
+  logic                       check_fail_in;
+  logic [2:0]                 rec_sel;
+  logic [MAX_MEMS-1:0]        memories_in;
+  logic [ELEMENT_COUNT_W-1:0] elements_in;
+  logic [NUM_BACKGROUNDS-1:0] bus_backgrounds_in;
+  logic                       job_done;
+  logic                       bus_fail_in;
+  logic [1:0]                 fail_mem_pass_in;
+  logic [2:0]                 fail_mem_in;
 
   lb_fv_mbist_bira #(
       .SPARE_ROWS(1),
@@ -97,6 +111,7 @@ module lb_tb_fv_twins;
       .fn_write     (fn_write),
       .fn_addr      (fn_addr),
       .fn_wdata     (fn_wdata),
+      .bus_reset    (bus_reset),
       .bus_own      (bus_own),
       .bus_other    (bus_other),
       .bus_hold     (bus_hold),
@@ -121,6 +136,7 @@ module lb_tb_fv_twins;
       .fn_write     (fn_write),
       .fn_addr      (fn_addr),
       .fn_wdata     (fn_wdata),
+      .bus_reset    (bus_reset),
       .bus_own      (bus_own),
       .bus_other    (bus_other),
       .bus_hold     (bus_hold),
@@ -180,6 +196,56 @@ module lb_tb_fv_twins;
       .row_fast_in    (row_fast_in)
   );
 
+  lb_fv_mbist_bus #(
+      .POST    (1'b0),
+      .NUM_MEMS(8)
+  ) u_bus (
+      .clk           (clk),
+      .rst_n         (rst_n[6]),
+      .start         (start),
+      .apb_start_in  (apb_start_in),
+      .apb_abort     (apb_abort),
+      .check_fail_in (check_fail_in),
+      .clear_done    (clear_done),
+      .clear_refused (clear_refused),
+      .rec_commit_in (rec_commit_in),
+      .rec_sel       (rec_sel),
+      .memories_in   (memories_in),
+      .elements_in   (elements_in),
+      .backgrounds_in(bus_backgrounds_in),
+      .row_fast_in   (row_fast_in),
+      .job_done      (job_done),
+      .fail_in       (bus_fail_in),
+      .fail_pass_in  (fail_mem_pass_in),
+      .fail_mem_in   (fail_mem_in),
+      .repairable_in (repairable_in)
+  );
+
+  lb_fv_mbist_bus #(
+      .POST    (1'b1),
+      .NUM_MEMS(3)
+  ) u_bus_post (
+      .clk           (clk),
+      .rst_n         (rst_n[7]),
+      .start         (start),
+      .apb_start_in  (apb_start_in),
+      .apb_abort     (apb_abort),
+      .check_fail_in (check_fail_in),
+      .clear_done    (clear_done),
+      .clear_refused (clear_refused),
+      .rec_commit_in (rec_commit_in),
+      .rec_sel       (rec_sel),
+      .memories_in   (memories_in),
+      .elements_in   (elements_in),
+      .backgrounds_in(bus_backgrounds_in),
+      .row_fast_in   (row_fast_in),
+      .job_done      (job_done),
+      .fail_in       (bus_fail_in),
+      .fail_pass_in  (fail_mem_pass_in),
+      .fail_mem_in   (fail_mem_in),
+      .repairable_in (repairable_in)
+  );
+
   // Ownership and hold change seldom, so that test operations get through
   always @(negedge clk) begin
     clear_in       <= ($urandom_range(99) == 0);
@@ -194,6 +260,7 @@ module lb_tb_fv_twins;
     fn_write      <= ($urandom_range(1) == 0);
     fn_addr       <= 4'($urandom());
     fn_wdata      <= 4'($urandom());
+    bus_reset     <= ($urandom_range(299) == 0);
     if ($urandom_range(29) == 0) bus_own <= !bus_own;
     if ($urandom_range(59) == 0) bus_hold <= !bus_hold;
     bus_other     <= ($urandom_range(19) == 0);
@@ -224,7 +291,17 @@ module lb_tb_fv_twins;
     backgrounds_in  <= 2'($urandom());
     row_fast_in     <= ($urandom_range(1) == 0);
 
-    for (int h = 0; h < 6; h++) begin
+    check_fail_in      <= ($urandom_range(19) == 0);
+    rec_sel            <= 3'($urandom());
+    memories_in        <= MAX_MEMS'($urandom());
+    elements_in        <= ELEMENT_COUNT_W'($urandom_range(1, 3));
+    bus_backgrounds_in <= NUM_BACKGROUNDS'($urandom());
+    job_done           <= ($urandom_range(3) == 0);
+    bus_fail_in        <= ($urandom_range(7) == 0);
+    fail_mem_pass_in   <= 2'($urandom_range(2));
+    fail_mem_in        <= 3'($urandom());
+
+    for (int h = 0; h < HARNESSES; h++) begin
       if (reset_left[h] > 0) begin
         reset_left[h]--;
       end else if ($urandom_range(1999) == 0) begin
@@ -240,7 +317,7 @@ module lb_tb_fv_twins;
     bus_hold = 1'b0;
     start    = 1'b0;
     rst_n    = '0;
-    for (int h = 0; h < 6; h++) reset_left[h] = 3;
+    for (int h = 0; h < HARNESSES; h++) reset_left[h] = 3;
     repeat (CYCLES) @(posedge clk);
     $display("%0d cycles", CYCLES);
     $display("PASS");

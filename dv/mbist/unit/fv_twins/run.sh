@@ -30,6 +30,7 @@ if ! verilator --binary --timing --assert -Wall -Wno-fatal -O2 -j 2 \
   "${root}/dv/formal/lb_fv_mbist_bira.sv" \
   "${root}/dv/formal/lb_fv_mbist_collar.sv" \
   "${root}/dv/formal/lb_fv_mbist_run.sv" \
+  "${root}/dv/formal/lb_fv_mbist_bus.sv" \
   "${here}/lb_tb_fv_twins.sv" >"${build}/build.log" 2>&1; then
   tail -n 40 "${build}/build.log"
   echo "FAIL"
