@@ -59,8 +59,8 @@ filelist-check:
 # Yosys reads each whole build and the checker reads its log. The logic BIST
 # builds have exactly one latch, that of the datapath clock gate, and the
 # memory BIST and the lockstep comparator have none. The memory BIST's SRAM
-# macros are read as black boxes, and its collars' synchronizer inputs are
-# checked by a script of their own.
+# macros are read as black boxes, and the inputs of its collars' synchronizers
+# and ready flops are checked by a script of their own.
 ELAB_LATCHES_lb_field        := 1
 ELAB_LATCHES_lb_mfg          := 1
 ELAB_LATCHES_lb_mbist_top    := 0
