@@ -546,7 +546,7 @@ What is not checked
 Proofs
 ------
 
-``make formal`` runs five SymbiYosys proofs of the memory BIST at small sizes
+``make formal`` runs seven SymbiYosys proofs of the memory BIST at small sizes
 beside the logic BIST's, each written as one-expression assertions in a
 harness of ``dv/formal`` and as concurrent assertions that the test
 ``mb_fv_twins`` runs in Verilator on random stimulus for 200,000 cycles.
@@ -558,6 +558,18 @@ harness of ``dv/formal`` and as concurrent assertions that the test
    * - proof
      - what it shows
      - reach
+   * - ``mbist_bus``
+     - On the sequencer alone with 8 memories and POST disabled, with free
+       start pin, APB start, abort, controller reset, program, pass lengths
+       and fails: for every memory, ``free`` is low in every cycle in which
+       ``own`` is high and in the two cycles before ``own`` rises, ``free``
+       is high exactly as the RTL assertion ``a_free`` gives it, and a
+       ``free`` that is low with neither ``own`` nor the hold set is followed
+       by ``own`` within two cycles unless an abort or a reset came between.
+     - full (PDR)
+   * - ``mbist_bus_post``
+     - The same on the default memory set with POST enabled.
+     - full (PDR)
    * - ``mbist_remap``
      - On a collar of 4 rows of 2 words, D = 3, two spare rows and two spare
        IOs, with a free record written over the test bus: every access goes
@@ -569,9 +581,11 @@ harness of ``dv/formal`` and as concurrent assertions that the test
    * - ``mbist_fn_port``
      - On the same collar, with the bits of a second memory on the bus:
        ``ready`` is high exactly when the collar was out of reset for the last
-       three cycles, ``own`` was low one cycle before and ``own`` and ``hold``
-       were low three cycles before, and ``rvalid`` rises exactly when a read
-       was accepted three cycles before with no collar reset since.
+       three cycles and ``free`` was high three cycles before, the
+       synchronizer output is low in every cycle in which ``own`` is high (the
+       collar assertion ``a_own_released``), and ``rvalid`` rises exactly
+       when a read was accepted three cycles before with no collar reset
+       since.
      - full (PDR)
    * - ``mbist_bira``
      - On the analysis of a memory of 16 words, 2 a row, D = 3, one spare row
@@ -592,13 +606,72 @@ harness of ``dv/formal`` and as concurrent assertions that the test
        length, and never longer than T with every verify pass.
      - bounded, depth 36, which completes runs of T up to 34
 
-Each proof was checked against a planted harness fault that it must catch
-(named columns ignored, ``own`` dropped from the ready rule, an answer one cycle
-early, the IO cover dropped, one cycle taken off a fixed overhead). The fail
-timing of the analysis proof and the run proofs follows the specification's
-schedule: the first fail at least 10 cycles after TAKE, raw fails at least 9
-cycles after the last spare fail, and fails only for reads, READ_LAT + 1
-cycles after them. POST is not covered by the run proofs.
+The bus proofs and ``mbist_fn_port`` split the reset crossing between them.
+The bus proofs check the controller's ``own`` and ``free`` as the collars
+sample them, reset cycles included, and the collar harness drives the test
+bus with no more than that rule: ``own`` rises only after two cycles of
+``free`` low, ``free`` stays low while ``own`` is high, and a controller reset
+in any cycle clears ``own`` and leaves ``free`` to the hold (high without
+POST, low with it). So whenever a controller reset can clear ``own``, the
+synchronizer output is already low and the ``ready`` flop loads low either
+way. Note that under this rule a collar whose ``ready`` flop loads the
+synchronizer output alone passes ``mbist_fn_port`` as well, because ``own``
+is never high while that output is.
+
+The bus harness keeps the inputs as the register file and the address
+generator give them: a start only when it is not blocked, a commit only while
+idle, every job taken when offered and fails only while busy. ``job_done`` is
+free, so a pass can end in any cycle. The exact ``free`` check reads the
+sequencer's own ``taking`` decision, as ``a_free`` does, so it cannot catch a
+take that is wrongly announced. The check that a low ``free`` is followed by
+``own`` reads nothing of the sequencer but its hold, and it does catch one.
+
+Each proof was checked against a planted fault that it must catch. The
+harness faults were: named columns ignored, a test bus that raises ``own``
+with ``free`` still high, an answer one cycle early, the IO cover dropped,
+one cycle taken off a fixed overhead. On copies of the sequencer, the bus
+proofs failed with the abort gate, the GIVE phase or one of the two slots
+taken out of ``taking``, and ``mbist_bus_post`` with the hold dropped from
+``free``. On a copy of the collar whose ``ready`` flop takes ``free`` past
+the synchronizer, ``mbist_fn_port`` failed. The fail timing of the analysis
+proof and the run proofs follows the specification's schedule: the first fail
+at least 10 cycles after TAKE, raw fails at least 9 cycles after the last
+spare fail, and fails only for reads, READ_LAT + 1 cycles after them. POST is
+not covered by the run proofs.
+
+Structural checks
+-----------------
+
+``make elab`` reads ``lb_mbist_top`` whole with Yosys and fails on a latch, a
+combinational loop, or an undriven or multiply driven net. It then runs
+``syn/mbist_sync_inputs.ys`` on the default memory set, which checks the
+collar flops that a controller reset can reach:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - flop
+     - rule
+   * - first flop of each ``lb_sync``
+     - one in each of the three collars, each on a net of its own, driven
+       straight by a flop of ``lb_mbist``, and that net is ``free[m]`` of the
+       collar's own memory
+   * - ``ready`` of each collar
+     - the gates in front of its D pin are fed by exactly two flops, the
+       collar's synchronizer output and the controller's ``own`` register,
+       of which they read the one bit ``own[m]``, and by no input port, so no
+       other bus bit and no decode of the memory number reaches it
+
+The script finds the bits of ``own`` and ``free`` by their place in the
+170-bit bus of the default set and checks that place first, so a change of
+the bus layout stops it instead of passing it. It was run on copies of the
+collar with a planted ``ready`` input, and it failed on each of these: a
+compare of the whole ``own`` field with the memory's one-hot code, ``own`` of
+the next memory, the OR of every ``own`` bit, ``op_valid[m]`` added to the
+input, ``free[m]`` added past the synchronizer, and a bit of the functional
+request. A multiplexer in place of the AND gate, which reads the same two
+bits, passes.
 
 Analysis unit test
 ------------------
@@ -1158,9 +1231,8 @@ Known issues
    * - reset-domain crossing
      - The collars take a controller reset only through their own bus bits
        and a synchronizer (Lindsborg memory BIST design, section Reset
-       crossing). A controller reset asserted in either of the two cycles
-       after a TAKE slot can still clear the own bit just before the collar
-       samples it, and that collar's ``ready`` flop can go metastable. RTL
-       simulation cannot show either. Apart from the elaboration check that
-       every collar synchronizer takes one controller flop output, there is
-       no reset-domain crossing check of the two resets by a tool.
+       crossing). The bus proofs, ``mbist_fn_port`` and the structural checks
+       show on the cycle model and the netlist that a reset that clears
+       ``own`` never moves the input of a ``ready`` flop. Metastability itself
+       is not simulated, and there is no reset-domain crossing check of the
+       two resets by a tool.
