@@ -135,13 +135,15 @@ module lb_mbist_collar
   endfunction
 
   // Release synchronizer
-  // A controller reset moves the free bit asynchronously, so ready rises only
-  // from the synchronized copy. It falls from own directly, which only rises
-  // on a clock edge. The free bit goes straight from the controller's flop to
-  // the synchronizer, because a gate here that combined two bits moved by one
-  // reset could pass a glitch on as a clean pulse. The synchronizer resets to
-  // held, so a collar never opens before it has seen the hold of a controller
-  // that is still in reset.
+  // A controller reset moves the free bit asynchronously, so ready follows
+  // only the synchronized copy. The controller lowers free two cycles before
+  // it raises own, so the copy is already low whenever own is high, and a
+  // reset that clears own never moves the input of the ready flop. Own still
+  // keeps ready low for the whole take. The free bit goes straight from the
+  // controller's flop to the synchronizer, because a gate here that combined
+  // two bits moved by one reset could pass a glitch on as a clean pulse. The
+  // synchronizer resets to held, so a collar never opens before it has seen
+  // the hold of a controller that is still in reset.
   lb_sync #(
       .RESET_VALUE(1'b0)
   ) u_release (
