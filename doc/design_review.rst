@@ -483,7 +483,12 @@ marked MB are its findings, except MB6 to MB8, which reviews of the RTL found.
      - the collar assertion ``a_own_released``, the controller assertions
        ``a_free`` and ``a_free_before_own``, ``mb_take_reset`` and
        ``mb_take_reset_no_post`` (controller reset swept over t − 3 to t + 3
-       of a TAKE slot), FORMAL_TBD, ELAB_TBD
+       of a TAKE slot), the ``mbist_bus`` and ``mbist_bus_post`` proofs (free
+       low in the two cycles before own rises and while it is high, every
+       memory), the ``mbist_fn_port`` proof (the ``ready`` rule with that
+       bus), ``make elab-lb_mbist_top`` (``syn/mbist_sync_inputs.ys``: the
+       ``ready`` flop reads the bus only through ``own[m]`` and its
+       synchronizer)
 
 Lockstep comparator
 -------------------
