@@ -169,15 +169,17 @@ when a test takes the memory or a new record moves its words, and the writes
 in flight when its collar is reset.
 
 ``ready`` is checked every cycle against the rule of the specification's
-Functional port section. The environment keeps the own bit of each memory and
-the hold as the collar sees them at the end of every cycle, and expects
-``ready`` high in cycle n exactly when the collar was out of reset in cycles
-n − 3 to n, own was low in cycle n − 1, and own and hold were low in cycle
-n − 3. Own is high from cycle t + 1 to g for TAKE slot t and GIVE slot g, so
-``ready`` is low from t + 2 to g + 3. Hold is high from the cycle in which
-``rst_n`` is asserted to the cycle before the first idle cycle e of the POST,
-so with POST enabled ``ready`` is low from c + 3 to e + 2. A controller reset
-asserted in cycle c lowers own from cycle c on. ``busy`` must be high in
+Functional port section. The environment keeps the free bit of each memory as
+the collar sees it at the end of every cycle, and expects ``ready`` high in
+cycle n exactly when the collar was out of reset in cycles n − 3 to n and free
+was high in cycle n − 3. Free is low from cycle t − 1 to g for TAKE slot t and
+GIVE slot g, so ``ready`` is low from t + 2 to g + 3. Free is also low while
+the hold is high, which is from the cycle in which ``rst_n`` is asserted to the
+cycle before the first idle cycle e of the POST, so with POST enabled
+``ready`` is low from c + 3 to e + 2. A controller reset asserted in cycle c
+gives free its reset value from cycle c on, so a free bit that was to fall in
+cycle c or later never falls. An abort in cycle a = t − 1 cancels the take,
+and free is low in cycle a alone. ``busy`` must be high in
 cycles s + 1 to s + T only, and ``irq`` must equal DONE and IRQ_EN as the
 register writes and run ends set them. The port assertions cover PREADY,
 ``busy`` in reset, ``irq`` never high while busy, ``ready`` in a collar reset
@@ -275,18 +277,29 @@ Tests
        slot, the verify pass and its drain, both GIVE slots, the result slot of
        a memory without a verify pass and the first END slot, placed from a
        reference run of the same faults, then a controller reset in
-       mid-traffic with an APB read in the first cycle after it
+       mid-traffic with an APB read in the first cycle after it. The two start
+       slots are t − 2 and t − 1 of memory 0's TAKE slot t, and the two GIVE
+       slots of memory 0 are t − 2 and t − 1 of memory 1's. In these four
+       cases the memory that would be taken gets a request in every cycle,
+       and its ``ready`` is checked in t − 1 to t + 4 against the
+       specification's Abort section: high throughout after an abort in
+       t − 2, and low in t + 2 alone after one in t − 1.
    * - ``mb_take_reset``, ``mb_take_reset_no_post``
-     - two-cycle controller resets where the ``ready`` rule gives a pulse of
-       one or two cycles, with a request on every port in every cycle, on the
-       POST build and on the build without POST: in cycle t + 2 of memory 1's
-       TAKE slot t (``ready`` of memory 1 checked in t to t + 6 against the
-       specification's example), then swept over t to t + 5, g to g + 5 after
-       the GIVE slot of memories 1 and 2 (g + 2 of memory 1 is memory 2's TAKE
-       slot), a + T_PASS + 1 to + 6 after an abort, r to r + 4 after a collar
-       release and, with POST, e to e + 4 after the POST's end. The reset
-       cycles come from a reference run, and PROG is read and every port
-       offers a request in the first cycle after each release
+     - two-cycle controller resets next to a TAKE slot and where the
+       ``ready`` rule gives a short pulse, with a request on every port in
+       every cycle, on the POST build and on the build without POST. The reset
+       is swept over every cycle from t − 3 to t + 3 of memory 1's TAKE slot t
+       right after START (a pin start, so that t − 3 is the start cycle) and of
+       memory 2's TAKE slot right after the GIVE slot g of memory 1 (t is
+       g + 2, so this also covers g − 1 to g + 5). In each case ``ready`` of
+       the memory being taken is checked in t − 1 to t + 6 against the
+       outcomes that the specification lists near a TAKE slot, and with POST
+       against the hold from c + 3. The reset is then swept over g to g + 5
+       after the GIVE slot of memory 2, a + T_PASS + 1 to + 6 after an abort,
+       r to r + 4 after a collar release and, with POST, e to e + 4 after the
+       POST's end. The reset cycles come from a reference run, and PROG is
+       read and every port offers a request in the first cycle after each
+       release
 
 Cover points
 ------------
@@ -312,7 +325,11 @@ lists of the RAM model:
   slots of the model with the lengths of the run-length formula. An abort in a
   start cycle does nothing, so the start class is a in s + 1 or s + 2, and the
   end class can only be the first END slot, because busy must still be high in
-  a + 1.
+  a + 1. An abort in cycle t − 1 of a TAKE slot t cancels that take, and it
+  also hits a point of its own.
+* A controller reset is placed against the TAKE slot t of each memory that
+  the run in progress has reached or is about to reach, from the model's
+  schedule.
 
 A reset is in mid-run when ``busy`` was high in the cycle before its
 assertion, and in mid-traffic when a functional request was accepted in that
@@ -455,6 +472,18 @@ names a test that hits the point, read from its own coverage data.
      - the request in cycle r + 3 after a collar release accepted, and none
        before
      - ``mb_reset_cases``
+   * - ``cp_mb_rst_take_minus_1``
+     - ``rst_n`` asserted in cycle t − 1 of a TAKE slot t
+     - ``mb_take_reset``
+   * - ``cp_mb_rst_take_0``
+     - ``rst_n`` asserted in a TAKE slot t
+     - ``mb_take_reset``
+   * - ``cp_mb_rst_take_plus_1``
+     - ``rst_n`` asserted in cycle t + 1 of a TAKE slot t
+     - ``mb_take_reset``
+   * - ``cp_mb_rst_take_plus_2``
+     - ``rst_n`` asserted in cycle t + 2 of a TAKE slot t
+     - ``mb_take_reset``
    * - ``cp_mb_abort_start``
      - an abort in a start slot
      - ``mb_abort_points``
@@ -482,6 +511,9 @@ names a test that hits the point, read from its own coverage data.
    * - ``cp_mb_abort_end``
      - an abort in the first END slot, the last in which an abort is taken
      - ``mb_abort_points``
+   * - ``cp_mb_abort_take_minus_1``
+     - an abort in cycle t − 1 of a TAKE slot t, which cancels the take
+     - ``mb_abort_points``
 
 Code coverage
 -------------
@@ -507,14 +539,15 @@ rules are worth naming because they are easy to miss.
   record, so the scoreboard keeps both placements for it.
 * A memory taken at an abort in cycle a is given back in slot a + T_PASS + 1,
   so its ``ready`` rises in cycle a + T_PASS + 5.
-* A controller reset asserted in cycle c lowers own during cycle c, and the
-  testbench counts own as low in that cycle, which is the specification's
-  reading for simulation. The memory under test is then ready again from
-  cycle c + 3, and every cycle is checked, cycle c included. Near a TAKE slot
-  t, as the specification states after that table, with ``rst_n``
-  asserted in t or t + 1 ``ready`` never falls, and with ``rst_n`` asserted in
-  t + 2 it is low in t + 2, high in t + 3, low in t + 4 and high from t + 5.
-  The testbench expects exactly that. A test operation
+* A controller reset asserted in cycle c raises free during cycle c (without
+  POST), and the testbench counts free as high in that cycle, which is the
+  specification's reading for simulation. The memory under test is then ready
+  again from cycle c + 3, and every cycle is checked, cycle c included. Near a
+  TAKE slot t this gives the outcomes that the specification lists: with
+  ``rst_n`` asserted in t − 1 or earlier ``ready`` stays high, and with
+  ``rst_n`` asserted in t, t + 1 or t + 2 it is low from t + 2 to c + 2 and
+  high from c + 3. The memory keeps its contents after a reset in t
+  or t + 1, and the scoreboard goes on checking its reads. A test operation
   that is at the wrapper pins in cycle c still reaches the RAM, because the
   collar is not reset. Later operations must not appear.
 * A record that a controller reset meets as it loads is checked only for bits
@@ -525,8 +558,9 @@ What is not checked
 -------------------
 
 * The extra cycle that the specification allows the collar's synchronizer on
-  silicon after a controller reset (``ready`` from c + 4), because simulation
-  always gives c + 3.
+  silicon after a controller reset (``ready`` from c + 4), and the ``ready``
+  low in t + 2 alone that a reset in cycle t − 1 of a TAKE slot can give on
+  silicon, because simulation always takes the reset in its own cycle.
 * Functional accesses to a memory whose record a controller reset met as it
   loaded, until the record is committed again. The specification leaves them
   undefined, so the tests offer none.

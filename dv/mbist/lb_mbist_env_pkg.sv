@@ -15,18 +15,20 @@ package lb_mbist_env_pkg;
     lb_mbist_stream_checker stream;
     lb_mbist_run_model      model;
 
-    // Expected port state. own and hold are the test bus bits as each collar sees them at
-    // the end of a cycle, and the histories hold cycles n to n - 3 in bits 0 to 3.
+    // Expected port state. own, free and the hold are the test bus bits as each collar sees
+    // them at the end of a cycle. Free is low from free_low_from to free_low_until and while
+    // the hold is high, and the histories hold cycles n to n - 3 in bits 0 to 3.
     bit                     tracking;
     longint unsigned        run_start;
     longint unsigned        own_from[MAX_MEMS];
     longint unsigned        own_until[MAX_MEMS];
+    longint unsigned        free_low_from[MAX_MEMS];
+    longint unsigned        free_low_until[MAX_MEMS];
     bit                     post_hold;
     longint unsigned        post_hold_from;
     longint unsigned        post_hold_until;
     logic [MAX_MEMS-1:0]    fn_rst_seen;
-    logic [3:0]             own_history[MAX_MEMS];
-    logic [3:0]             hold_history;
+    logic [3:0]             free_history[MAX_MEMS];
     logic [3:0]             collar_up_history[MAX_MEMS];
     bit                     done_expected;
     bit                     irq_en_expected;
@@ -68,7 +70,6 @@ package lb_mbist_env_pkg;
       tracking = 1'b0;
       post_hold = 1'b0;
       fn_rst_seen = '0;
-      hold_history = '0;
       done_expected = 1'b0;
       irq_en_expected = 1'b0;
       pin_refused_expected = 1'b0;
@@ -81,7 +82,9 @@ package lb_mbist_env_pkg;
       for (int m = 0; m < MAX_MEMS; m++) begin
         own_from[m] = NEVER;
         own_until[m] = NEVER;
-        own_history[m] = '0;
+        free_low_from[m] = NEVER;
+        free_low_until[m] = NEVER;
+        free_history[m] = '1;
         collar_up_history[m] = '0;
         record_undefined[m] = 1'b0;
         traffic_rate[m] = 0;
@@ -96,11 +99,12 @@ package lb_mbist_env_pkg;
     // Checks of one cycle, called at its falling edge
     function void monitor();
       longint unsigned cycle_number;
+      bit hold;
       cycle_number = vif.edge_count;
-      hold_history = {hold_history[2:0], post_hold && cycle_number >= post_hold_from &&
-                      cycle_number <= post_hold_until};
+      hold = post_hold && cycle_number >= post_hold_from && cycle_number <= post_hold_until;
       for (int m = 0; m < int'(num_mems); m++) begin
-        own_history[m] = {own_history[m][2:0], cycle_number >= own_from[m] && cycle_number <= own_until[m]};
+        free_history[m] = {free_history[m][2:0], !hold && !(cycle_number >= free_low_from[m] &&
+                                                              cycle_number <= free_low_until[m])};
         collar_up_history[m] = {collar_up_history[m][2:0], vif.fn_rst_n[m]};
         if (!vif.fn_rst_n[m] && fn_rst_seen[m]) fn.collar_reset(m, cycle_number);
         if (vif.fn_req[m].valid && vif.fn_rsp[m].ready) fn.accept(m, cycle_number, vif.fn_req[m]);
@@ -114,11 +118,11 @@ package lb_mbist_env_pkg;
                              $sformatf("irq %0d, expected %0d", vif.irq, done_expected && irq_en_expected));
     endfunction
 
-    // ready is high in cycle n when the collar was out of reset in cycles n - 3 to n, own
-    // was low in cycle n - 1, and own and hold were low in cycle n - 3
+    // ready is high in cycle n when the collar was out of reset in cycles n - 3 to n and
+    // free was high in cycle n - 3
     function void check_ready(int m, longint unsigned cycle_number);
       bit expected;
-      expected = &collar_up_history[m] && !own_history[m][1] && !own_history[m][3] && !hold_history[3];
+      expected = &collar_up_history[m] && free_history[m][3];
       lb_mbist_report::check(vif.fn_rsp[m].ready == expected, cycle_number,
                              $sformatf("memory %0d: ready %0d, expected %0d", m, vif.fn_rsp[m].ready, expected));
     endfunction
@@ -307,9 +311,11 @@ package lb_mbist_env_pkg;
     endtask
 
     // Controller reset alone, asserted in cycle c. The run ends at once, and every test bus
-    // bit that the reset lowers is low at the end of cycle c. A record write on the bus in
-    // cycle c leaves that record undefined, an earlier one was never sent. An operation
-    // already at the pins in cycle c still reaches the RAM, because the collar is not reset.
+    // bit has its reset value at the end of cycle c, so a free bit that was to fall in c or
+    // later never falls. A memory is under test from cycle t + 2 of its TAKE slot t. A
+    // record write on the bus in cycle c leaves that record undefined, an earlier one was
+    // never sent. An operation already at the pins in cycle c still reaches the RAM, because
+    // the collar is not reset.
     task reset_controller(int unsigned cycles, longint unsigned at = 0);
       longint unsigned asserted;
       if (at > 0) at_posedge(at);
@@ -319,9 +325,12 @@ package lb_mbist_env_pkg;
       asserted = vif.edge_count;
       track_epoch++;
       for (int m = 0; m < int'(num_mems); m++) begin
-        if (own_from[m] != NEVER && own_from[m] <= asserted && own_until[m] >= asserted) fn.forget(m);
+        if (tracking && own_from[m] != NEVER) note_take_reset(asserted - own_from[m] + 1);
+        if (own_from[m] != NEVER && own_from[m] + 1 <= asserted && own_until[m] >= asserted) fn.forget(m);
         if (own_from[m] != NEVER && own_from[m] >= asserted) own_from[m] = NEVER;
         else if (own_until[m] >= asserted) own_until[m] = asserted - 1;
+        if (free_low_from[m] != NEVER && free_low_from[m] >= asserted) free_low_from[m] = NEVER;
+        else if (free_low_until[m] >= asserted) free_low_until[m] = asserted - 1;
         if (tracking && model.record_written[m]) begin
           if (model.record_slot[m] >= asserted) begin
             fn.set_record(m, record_before[m], 0);
@@ -430,6 +439,8 @@ package lb_mbist_env_pkg;
         take = model.slot;
         own_from[m] = take + 1;
         own_until[m] = NEVER;
+        free_low_from[m] = take - 1;
+        free_low_until[m] = NEVER;
         at_negedge(take + 2);
         if (epoch != track_epoch) return;
         fn.forget(m);
@@ -448,14 +459,21 @@ package lb_mbist_env_pkg;
         end
         if (!model.given[m]) break;
         own_until[m] = model.give[m];
+        free_low_until[m] = model.give[m];
       end
       model.end_run();
-      // A memory taken at the abort is given back in slot a + T_PASS + 1
+      // A memory taken at the abort is given back in slot a + T_PASS + 1. An abort in the
+      // cycle before a TAKE slot comes after free fell, which stays low in that cycle alone.
       if (model.aborted) begin
         for (int k = 0; k < MAX_MEMS; k++) begin
           if (model.taken[k] && (!model.given[k] || model.give[k] > abort_at)) begin
             own_until[k] = abort_at + T_PASS + 1;
+            free_low_until[k] = abort_at + T_PASS + 1;
           end
+        end
+        if (model.cancelled_mem >= 0 && model.cancelled_take == abort_at + 1) begin
+          free_low_from[model.cancelled_mem] = abort_at;
+          free_low_until[model.cancelled_mem] = abort_at;
         end
       end
       // The hold falls in the first cycle with busy low
@@ -472,11 +490,23 @@ package lb_mbist_env_pkg;
       vif.notes[which]++;
     endfunction
 
+    // Controller reset in cycle t + offset of a TAKE slot t
+    function void note_take_reset(longint offset);
+      case (offset)
+        -1: note(NOTE_RST_TAKE_MINUS_1);
+        0: note(NOTE_RST_TAKE_0);
+        1: note(NOTE_RST_TAKE_PLUS_1);
+        2: note(NOTE_RST_TAKE_PLUS_2);
+        default: ;
+      endcase
+    endfunction
+
     // A run that ended. The model has the schedule, the fails and the repair, and the fault
     // lists say which class a fail came from.
     function void note_run();
       if (model.aborted) begin
         if (model.abort_set) note(abort_phase(model.abort_cycle));
+        if (model.cancelled_mem >= 0 && model.cancelled_take == model.abort_cycle + 1) note(NOTE_ABORT_TAKE_MINUS_1);
         return;
       end
       note_program(model.prog);

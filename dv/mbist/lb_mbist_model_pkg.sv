@@ -495,6 +495,10 @@ package lb_mbist_model_pkg;
     longint unsigned finish;
     int              last_mem;
 
+    // TAKE slot that an abort cancelled, and its memory (-1 for none)
+    int              cancelled_mem;
+    longint unsigned cancelled_take;
+
     longint unsigned take[MAX_MEMS];
     longint unsigned give[MAX_MEMS];
     longint unsigned first_op[MAX_MEMS];
@@ -537,6 +541,8 @@ package lb_mbist_model_pkg;
       ended = 1'b0;
       finish = 0;
       last_mem = -1;
+      cancelled_mem = -1;
+      cancelled_take = 0;
       for (int m = 0; m < MAX_MEMS; m++) begin
         take[m] = 0;
         give[m] = 0;
@@ -573,7 +579,11 @@ package lb_mbist_model_pkg;
       if (stopped) return -1;
       for (int m = last_mem + 1; m < int'(cfg.num_mems); m++) begin
         if (!prog.memories[m]) continue;
-        if (cut(slot)) return -1;
+        if (cut(slot)) begin
+          cancelled_mem = m;
+          cancelled_take = slot;
+          return -1;
+        end
         return m;
       end
       return -1;

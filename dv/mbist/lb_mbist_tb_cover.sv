@@ -158,6 +158,13 @@ module lb_mbist_tb_cover
   `MB_COVER(cp_mb_rst_first_ready_access, noted[NOTE_RST_FIRST_READY])
   `MB_COVER(cp_mb_fn_rst_first_ready_access, noted[NOTE_FN_RST_FIRST_READY])
 
+  // Controller resets and an abort next to a TAKE slot t
+  `MB_COVER(cp_mb_rst_take_minus_1, noted[NOTE_RST_TAKE_MINUS_1])
+  `MB_COVER(cp_mb_rst_take_0, noted[NOTE_RST_TAKE_0])
+  `MB_COVER(cp_mb_rst_take_plus_1, noted[NOTE_RST_TAKE_PLUS_1])
+  `MB_COVER(cp_mb_rst_take_plus_2, noted[NOTE_RST_TAKE_PLUS_2])
+  `MB_COVER(cp_mb_abort_take_minus_1, noted[NOTE_ABORT_TAKE_MINUS_1])
+
   // Abort points
   `MB_COVER(cp_mb_abort_start, noted[NOTE_ABORT_START])
   `MB_COVER(cp_mb_abort_take, noted[NOTE_ABORT_TAKE])

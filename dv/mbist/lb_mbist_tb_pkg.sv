@@ -71,6 +71,11 @@ package lb_mbist_tb_pkg;
     NOTE_RST_COMMIT_RECORD,
     NOTE_RST_FIRST_READY,
     NOTE_FN_RST_FIRST_READY,
+    NOTE_RST_TAKE_MINUS_1,
+    NOTE_RST_TAKE_0,
+    NOTE_RST_TAKE_PLUS_1,
+    NOTE_RST_TAKE_PLUS_2,
+    NOTE_ABORT_TAKE_MINUS_1,
     NUM_NOTES
   } lb_mbist_note_e;
 

@@ -118,9 +118,8 @@ class lb_mbist_reset_cases extends lb_mbist_env;
     check_records();
 
     // Controller resets in the TAKE slot t of memory 2 and in the two cycles after it, with
-    // requests on every port in every cycle. Own reaches the collar in cycle t + 1 and the
-    // reset lowers it in its own cycle. For a reset in t or t + 1 ready never falls, and for
-    // one in t + 2 it is low in t + 2 and t + 4 and high in t + 3 and from t + 5 on.
+    // requests on every port in every cycle. Free is low at the collar from cycle t - 1 and
+    // the reset raises it in its own cycle c, so ready is low from t + 2 to c + 2.
     for (int offset = 0; offset < 3; offset++) begin
       write_program(march_c(8'h04));
       for (int m = 0; m < num_mems; m++) traffic_rate[m] = 100;

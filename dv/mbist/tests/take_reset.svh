@@ -1,4 +1,4 @@
-// Controller resets in the cycles where ready gives a pulse of one or two cycles
+// Controller resets next to a TAKE slot and in the cycles where ready gives a short pulse
 class lb_mbist_take_reset extends lb_mbist_env;
 
   function new(virtual lb_mbist_tb_if vif, lb_mbist_cfg_t cfg);
@@ -54,14 +54,60 @@ class lb_mbist_take_reset extends lb_mbist_env;
     controller_reset(start_cycle + offset, label);
   endtask
 
-  task body();
+  // ready of the memory being taken in cycle t + k of its TAKE slot t, with rst_n asserted
+  // in cycle t + offset, as the specification lists the outcomes near a TAKE slot. With
+  // POST the hold keeps ready low from c + 3 or t + 2, whichever comes first.
+  function bit listed_ready(int offset, int k);
+    if (cfg.post_enable) return k < (offset + 3 < 2 ? offset + 3 : 2);
+    return offset < 0 || k < 2 || k > offset + 2;
+  endfunction
+
+  function string near_take(int offset);
+    return $sformatf("t %s %0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+  endfunction
+
+  // rst_n asserted in cycle t + offset of the TAKE slot t of memory m, in a run of memories
+  // 1 and 2. Memory 1 is taken right after START, which comes from the pin so that a reset
+  // can meet the start cycle t - 3. Memory 2 is taken right after the GIVE of memory 1.
+  task take_case(int unsigned m, int offset);
     longint unsigned start_cycle;
+    longint unsigned at;
     longint unsigned take;
+    string label;
+    bit seen[8];
+    write_program(march_c(8'h06));
+    at = now() + 4;
+    if (m != 1) begin
+      start_apb(start_cycle);
+      at = start_cycle;
+    end
+    take = at + take_at[m];
+    label = $sformatf("TAKE slot t = %0d of memory %0d, %s", take, m, near_take(offset));
+    fork
+      if (m == 1) start_pin(start_cycle, at);
+      begin
+        // A reset in the start cycle comes after the pin edge and after the run is tracked
+        wait (tracking);
+        #1;
+        controller_reset(take + longint'(offset), label, 2, 1'b0);
+      end
+      for (int k = 0; k < 8; k++) begin
+        at_negedge(take + k - 1);
+        seen[k] = vif.fn_rsp[m].ready;
+      end
+    join
+    for (int k = 0; k < 8; k++) begin
+      lb_mbist_report::check(seen[k] == listed_ready(offset, k - 1), take + k - 1, $sformatf(
+                             "%s: ready of memory %0d is %0d in cycle %s, expected %0d", label, m,
+                             seen[k], near_take(k - 1), listed_ready(offset, k - 1)));
+    end
+    wait_run_end();
+  endtask
+
+  task body();
     longint unsigned post_end;
     longint unsigned abort_offset;
     longint unsigned at;
-    bit ready_seen[7];
-    bit ready_rule[7];
     watchdog_limit = 1_500_000;
     resets = 0;
     first_accepted = 0;
@@ -85,35 +131,14 @@ class lb_mbist_take_reset extends lb_mbist_env;
     end
     raw_at = take_at[1] + T_TAKE + pass_length(prog_now, spare_words(cfg.mem[1])) + T_PASS;
 
-    // rst_n asserted in cycle t + 2 of the TAKE slot t of memory 1 and released two cycles
-    // later. ready of memory 1 is high in t and t + 1, low in t + 2, high in t + 3 and low in
-    // t + 4. It is high again from t + 5 without POST, and held low from there with POST.
-    write_program(march_c(8'h06));
-    start_apb(start_cycle);
-    take = start_cycle + take_at[1];
-    ready_rule = '{1'b1, 1'b1, 1'b0, 1'b1, 1'b0, !cfg.post_enable, !cfg.post_enable};
-    fork
-      controller_reset(take + 2, $sformatf("TAKE slot t = %0d of memory 1, t + 2", take), 2, 1'b0);
-      for (int k = 0; k < 7; k++) begin
-        at_negedge(take + k);
-        ready_seen[k] = vif.fn_rsp[1].ready;
-      end
-    join
-    for (int k = 0; k < 7; k++) begin
-      lb_mbist_report::check(ready_seen[k] == ready_rule[k], take + k,
-                             $sformatf("memory 1: ready %0d in cycle t + %0d of its TAKE slot t = %0d, expected %0d",
-                                       ready_seen[k], k, take, ready_rule[k]));
-    end
-    wait_run_end();
-
-    // Around the TAKE slot of memory 1
-    for (int k = 0; k < 6; k++) run_reset(take_at[1] + k, $sformatf("TAKE slot t of memory 1, t + %0d", k));
-
-    // Around the GIVE slot g of memory 1, where memory 2 is taken in g + 2, and the GIVE slot
-    // of memory 2, the last of the run
+    // Around the TAKE slot t of memory 1 after START, and of memory 2 after the GIVE slot g
+    // of memory 1, where t is g + 2, so that sweep also covers g - 1 to g + 5
     for (int m = 1; m < 3; m++) begin
-      for (int k = 0; k < 6; k++) run_reset(give_at[m] + k, $sformatf("GIVE slot g of memory %0d, g + %0d", m, k));
+      for (int offset = -3; offset <= 3; offset++) take_case(m, offset);
     end
+
+    // Around the GIVE slot of memory 2, the last of the run
+    for (int k = 0; k < 6; k++) run_reset(give_at[2] + k, $sformatf("GIVE slot g of memory 2, g + %0d", k));
 
     // Abort in cycle a of the raw pass of memory 1, given back in slot a + T_PASS + 1
     abort_offset = raw_at + 100;
