@@ -1076,13 +1076,13 @@ the cell count and the area (3,772 µm² of the total).
    * - figure
      - value
    * - cells (three macros included)
-     - 23,687
+     - 23,724
    * - area
-     - 7,081 µm²
+     - 7,100 µm²
    * - worst setup slack at WC
-     - +356 ps (``apb_req`` PWDATA to ``apb_rsp`` PSLVERR)
+     - +410 ps (``apb_req`` PWRITE to ``apb_rsp`` PRDATA)
    * - worst hold slack at BC
-     - +12 ps
+     - +12.7 ps
 
 Hold is only indicative before clock tree synthesis. The only unconstrained endpoint is PREADY
 (``apb_rsp[1]``), which follows ``rst_n`` and is timed once the reset paths are

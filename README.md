@@ -339,9 +339,9 @@ candidates that were measured.
 | memory BIST repair | a repair found exactly when the exhaustive search of the observed fails finds one, on every directed and random fault map of `mb_repair_random`, and on 1,000 analyses of every spare count from 0 to 4 in `mb_bira` | exact | `make test TESTS="mb_repair_random mb_bira"` |
 | `rtl/` line and branch coverage, `lb_mbist_top` | 100% of lines (562 of 562), 100% of branches (362 of 362), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
 | cover points of the memory BIST test plan | 49 of 49 hit | every one | `make coverage` |
-| memory BIST formal proofs | remap and functional port full (PDR); analysis covers its fails bounded at depth 32; run length bounded at depth 58 (fixed program) and 36 (free program) | every proof decided and passing | `make formal` |
+| memory BIST formal proofs | remap, functional port and the test bus's free bit ahead of own (without and with POST) full (PDR); analysis covers its fails bounded at depth 32; run length bounded at depth 58 (fixed program) and 36 (free program) | every proof decided and passing | `make formal` |
 | memory BIST deliberate test bugs (mutants) | 30 drawn for the block, all joined: 24 killed, 4 proved equivalent by eqy (m39, m45, m63, m64), 2 waived (m61, m62), all in the last `.ci/run` | at most 2 waived | `make mutants` |
-| `lb_mbist_top` synthesis on ASAP7, 600 MHz, before placement | 23,687 cells (three macros included), 7,081 µm² (3,772 of them macros), worst setup slack +356 ps at the slow corner | no negative slack | `make synth` |
+| `lb_mbist_top` synthesis on ASAP7, 600 MHz, before placement | 23,724 cells (three macros included), 7,100 µm² (3,772 of them macros), worst setup slack +410 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mbist_top` layout, slow and fast corners | routed: 27,312 standard cells and the three macros, 3,635 µm² of standard cells, every net routed, 0 router DRC violations, worst setup slack +59.1 ps (WC) and +351.2 ps (BC), worst hold slack +35.7 ps (WC) and +18.6 ps (BC) | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_mbist_top`, POST with a repairable fault map, then functional traffic | repaired and verified (memory 1: spare row 0 for row 40, spare IO 0 for column 5), 26,562 cycles as the formula gives, 7,220 writes and 4,698 reads all correct | correct | `make gls` |
 | synthesized `lb_mbist_top` started from X (Icarus) | every control output known from the reset on (1,005 cycles) | known | `make gls` |
@@ -437,14 +437,13 @@ split of the undetected faults.
 - The memory BIST's analysis and run-length proofs are bounded (depths 32,
   58 and 36), and the run-length proof with a fixed program completes only
   runs without a verify pass within its depth.
-- A controller reset that is asserted in either of the two cycles after a
-  TAKE slot t (t + 1 and t + 2) can clear the memory's own bit just before its
-  collar samples it, so that collar's `ready` flop can go metastable. Every
-  other crossing of the controller reset into the collars is made safe in the
-  design (Lindsborg memory BIST design, section Reset crossing), and asserting
-  `rst_n` synchronously to `clk` closes this one. Apart from the elaboration
-  check that every collar synchronizer takes one controller flop output, the
-  two resets have no reset-domain crossing check by a tool.
+- Apart from the elaboration checks that every collar synchronizer takes one
+  controller flop output and that each collar's `ready` flop reads the bus
+  only through its own bit and its synchronizer, the memory BIST's two resets
+  have no reset-domain crossing check by a tool. No memory BIST test runs
+  with the synchronizer's metastability model, because that model also
+  delays changes launched by a clock edge, which breaks the two-cycle lead of
+  the free bit over the own bit that silicon keeps.
 - Verilator 5.052 lets the earlier of two non-blocking assignments to one
   signal in the same time step win, and the analysis unit testbench lost every
   back-to-back fail that way until it was changed. A search of every testbench
