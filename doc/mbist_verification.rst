@@ -1269,4 +1269,7 @@ Known issues
        show on the cycle model and the netlist that a reset that clears
        ``own`` never moves the input of a ``ready`` flop. Metastability itself
        is not simulated, and there is no reset-domain crossing check of the
-       two resets by a tool.
+       two resets by a tool. No memory BIST test runs with the metastability
+       model of ``lb_sync``, which also delays changes launched by a clock
+       edge and so would break the two-cycle lead of free over own that
+       silicon keeps.
