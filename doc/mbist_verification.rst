@@ -1152,7 +1152,7 @@ Layout status
 ~~~~~~~~~~~~~
 
 ``make pnr-lb_mbist_top`` routes the block clean at both corners on the final
-RTL, with the free bit of the test bus. ``syn/pnr_report.tcl`` reads the routed
+RTL, with the free bit of the test bus falling two cycles ahead of own. ``syn/pnr_report.tcl`` reads the routed
 result with the extracted parasitics and finds no unconstrained endpoint.
 
 .. list-table::
@@ -1161,19 +1161,19 @@ result with the extracted parasitics and finds no unconstrained endpoint.
    * - figure
      - value
    * - standard cells, area (macros apart)
-     - 27,312, 3,635.4 µm²
+     - 27,337, 3,628.5 µm²
    * - hold buffers added after clock tree synthesis
-     - 585
+     - 564
    * - worst setup slack
-     - +59.1 ps at WC, +351.2 ps at BC
+     - +57.2 ps at WC, +352.8 ps at BC
    * - worst hold slack
-     - +35.7 ps at WC, +18.6 ps at BC
+     - +28.7 ps at WC, +17.0 ps at BC
    * - router DRC violations, unrouted nets
      - 0, 0
    * - cores, wall time
-     - 4, 64 min (detailed routing 34 min, from 6,981 violations after its
-       first iteration to none after its fifth), on a machine shared with two
-       other layout runs and simulations
+     - 4, 68 min (detailed routing 41 min, from 6,259 violations after its
+       first iteration to none after its fifth), on a machine shared with
+       simulations
 
 Earlier attempts were stopped for time in detailed routing, on a machine
 shared with the fault grading and CI runs, after meeting setup and hold after

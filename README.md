@@ -342,7 +342,7 @@ candidates that were measured.
 | memory BIST formal proofs | remap, functional port and the test bus's free bit ahead of own (without and with POST) full (PDR); analysis covers its fails bounded at depth 32; run length bounded at depth 58 (fixed program) and 36 (free program) | every proof decided and passing | `make formal` |
 | memory BIST deliberate test bugs (mutants) | 30 drawn for the block, all joined: 24 killed, 4 proved equivalent by eqy (m39, m45, m63, m64), 2 waived (m61, m62), all in the last `.ci/run` | at most 2 waived | `make mutants` |
 | `lb_mbist_top` synthesis on ASAP7, 600 MHz, before placement | 23,724 cells (three macros included), 7,100 µm² (3,772 of them macros), worst setup slack +410 ps at the slow corner | no negative slack | `make synth` |
-| `lb_mbist_top` layout, slow and fast corners | routed: 27,312 standard cells and the three macros, 3,635 µm² of standard cells, every net routed, 0 router DRC violations, worst setup slack +59.1 ps (WC) and +351.2 ps (BC), worst hold slack +35.7 ps (WC) and +18.6 ps (BC) | every net routed, no DRC violation, no negative slack | `make pnr` |
+| `lb_mbist_top` layout, slow and fast corners | routed: 27,337 standard cells and the three macros, 3,629 µm² of standard cells, every net routed, 0 router DRC violations, worst setup slack +57.2 ps (WC) and +352.8 ps (BC), worst hold slack +28.7 ps (WC) and +17.0 ps (BC) | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_mbist_top`, POST with a repairable fault map, then functional traffic | repaired and verified (memory 1: spare row 0 for row 40, spare IO 0 for column 5), 26,562 cycles as the formula gives, 7,220 writes and 4,698 reads all correct | correct | `make gls` |
 | synthesized `lb_mbist_top` started from X (Icarus) | every control output known from the reset on (1,005 cycles) | known | `make gls` |
 | lockstep release latency and throughput, default configuration | every request released N + 3 = 5 cycles after its acceptance with an empty queue, one request a cycle sustained with a ready system, also at N = 1 and N = 4, 8- and 32-bit groups and the smallest queue (Q = 6) | exactly | `make test TESTS="ls_full_rate ls_n1_full_rate ls_n4_full_rate ls_g8_full_rate ls_g32_full_rate ls_q6_full_rate"` |
