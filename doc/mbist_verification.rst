@@ -528,6 +528,11 @@ localparams, which run at elaboration, and three defaults that no encoding
 reaches. ``scripts/rtl_coverage.py --builds lb_mbist_top`` checks this build
 alone and needs the data of the ``mb_`` tests only.
 
+In the last measurement the 17 ``mb_`` tests ran with coverage as in
+``make test``, and the ``lb_mbist_top`` check of ``make coverage`` then found
+100% of the lines (562 of 562) and 100% of the branches (362 of 362), with
+the waivers above, and every one of the 54 ``cp_mb_`` cover points hit.
+
 Readings of the specification
 -----------------------------
 
@@ -774,7 +779,7 @@ A unit's rows join ``make mutants`` when the unit is listed in
      - ``bira_repairable <= repairable;``
      - ``bira_repairable <= '1;``
      - ``mb_bira``
-     - not run to an outcome (time limit)
+     - killed
    * - m49
      - ``mbist_seq``
      - control
@@ -795,7 +800,7 @@ A unit's rows join ``make mutants`` when the unit is listed in
      - ``pre_valid <= raw_fail;``
      - ``pre_valid <= '1;``
      - ``mb_bira``
-     - not run to an outcome
+     - killed
    * - m52
      - ``mbist_seq``
      - control
@@ -816,14 +821,14 @@ A unit's rows join ``make mutants`` when the unit is listed in
      - ``pre_row   <= fail_row;``
      - ``pre_row   <= '1;``
      - ``mb_bira``
-     - not run to an outcome
+     - killed
    * - m55
      - ``mbist_bira``
      - control
      - ``word_col_valid <= pre_total[LIST-1:0];``
      - ``word_col_valid <= '1;``
      - ``mb_bira``
-     - not run to an outcome
+     - killed
    * - m56
      - ``mbist_seq``
      - control
@@ -844,7 +849,7 @@ A unit's rows join ``make mutants`` when the unit is listed in
      - ``slot_good <= good_next;``
      - ``slot_good <= '0;``
      - ``mb_bira``
-     - not run to an outcome
+     - killed
    * - m59
      - ``mbist_regs``
      - control
@@ -858,7 +863,7 @@ A unit's rows join ``make mutants`` when the unit is listed in
      - ``active = n < orders(CFG.mem[m]);``
      - ``active = '0;``
      - ``mb_bira``
-     - not run to an outcome
+     - killed
    * - m61
      - ``mbist_agen``
      - data
@@ -886,7 +891,7 @@ A unit's rows join ``make mutants`` when the unit is listed in
      - ``slot_rank <= '0;``
      - ``slot_rank <= '1;``
      - ``mb_bira``
-     - equivalent (eqy), proof not run again since the unit joined
+     - equivalent (eqy)
    * - m65
      - ``mbist_collar``
      - data
@@ -938,33 +943,31 @@ the wrapper pins are compared in every cycle.
 
 The configs of m63 and m64 give each matched signal a partition of its own
 (``group * \1``), so the unmatched state of the unit enters only the
-partitions that read it. In the last two-core ``.ci/run`` the proofs took 21 s
-and 23 s for m39 and m45, 19 s for m63 and 103 s for m64, wall clock. The
-collar config and the compare config before its split were each run on a
-mutant that is not equivalent (m65 and m66), and so was the split config of
-the analysis unit (m58), and eqy reported each.
+partitions that read it. In the run below the proofs took 25 s and 28 s for
+m39 and m45, 17 s for m63 and 88 s for m64, wall clock. The collar config and
+the compare config before its split were each run on a mutant that is not
+equivalent (m65 and m66), and so was the split config of the analysis unit
+(m58), and eqy reported each.
 
-``make mutants`` in the last ``.ci/run`` ran the 19 rows of the units that
-had joined then (``mbist_regs``, ``mbist_seq``, ``mbist_agen``, ``mbist_cmp``
-and ``mbist_collar``): 14 were killed, m39, m45 and m63 were proved
-equivalent, m61 was waived and m62 survived. m62 sets the reset value of the
-first tag stage of the read pipeline, which every read that the stage marks
-valid overwrites and which the later stages copy only with that valid bit, so
-it cannot reach a compare. Its eqy proof did not finish within 20 minutes, and
-it is the block's second waiver.
+All 30 rows were run with ``python3 scripts/mutants.py run --jobs 2`` and
+the ids m37 to m66, which is the run that ``make mutants`` makes of them, on a
+machine shared with other jobs. Every catching test passed on the clean
+tree first. 24 rows were killed, m39, m45, m63 and m64 were proved equivalent,
+and m61 and m62 are waived. No row had moved, so every mutant was applied at
+the line of the table. The run took 14 minutes and 2,866 s of CPU, each
+``mb_bira`` mutant 69 to 81 s and each top-level one 38 to 53 s.
 
-The 11 rows of ``mbist_bira`` have joined since, so ``make mutants`` now runs
-all 30 rows of the block. Their rows were run with
-``python3 scripts/mutants.py run`` and their ids, which is the run that
-``make mutants`` makes of them, on a machine shared with other jobs:
-m37, m43, m44 and m47 were killed (m37 on the testbench before the reset check
-described below was added). m43 and m47 failed the result checks
-(bad rows and record), and m44 stopped on the unit's own assertion
-``a_spare_row_present``, because raw fails were taken as spare-row fails. m48
-reached the 1,200 s limit before its build had finished, which is no kill, and
-m51, m54, m55, m58 and m60 were not run to an outcome, because the run was
-stopped for time. m64 was proved equivalent by ``lb_mbist_bira.eqy`` before the
-unit joined, and that proof was not run again.
+Of the killed ``mbist_bira`` rows, m37 stops on the unit's assertion
+``a_chosen_when_repairable`` and m44 on ``a_spare_row_present``, because raw
+fails are taken as spare-row fails. m43 fails the bad-row check, m48 and m60
+fail the comparison with the repair search (a repair claimed where none
+exists, and none found where one exists), and m47, m51, m54, m55 and m58 fail
+the record checks.
+
+m62 sets the reset value of the first tag stage of the read pipeline, which
+every read that the stage marks valid overwrites and which the later stages
+copy only with that valid bit, so it cannot reach a compare. Its eqy proof did
+not finish within 20 minutes, and it is the block's second waiver.
 
 Note that m43 changes the clear branch of the bad-row map (``bira_clear``),
 not its reset value, so every analysis starts with all spare rows marked bad
@@ -975,10 +978,6 @@ and after every reset in a raw pass: until the next TAKE no spare row may be
 marked bad and no raw fail may be seen, because only the spare and raw passes
 after a TAKE mark them. That check passed on the clean design, and it was not
 run against a mutated reset value.
-
-The time limit of ``mb_bira`` is 1,800 s. Its build alone took 440 to 870 s on
-the shared machine, and mutant runs stopped at the former limits of 600 s (the
-first run of m43) and 1,200 s (m48), which count as no kill.
 
 Layout
 ------
@@ -1164,11 +1163,6 @@ Known issues
 
    * - issue
      - reason
-   * - analysis unit mutants not all run
-     - Of the 11 rows of ``mbist_bira``, m48 reached the time limit before its
-       build had finished, m51, m54, m55, m58 and m60 were not run to an
-       outcome, and the eqy proof of m64 was not run again since the unit
-       joined (see Mutants). The next ``make mutants`` runs them.
    * - testbench variables with more than one writer
      - A search of the testbenches for variables written by more than one
        process found none in which two writes can meet in one time step, but
