@@ -338,7 +338,7 @@ candidates that were measured.
 | memory BIST default run after reset (March C-, solid, three memories, no fail) | 23,994 cycles, equal to the formula, and 23,920 operations matched at the RAM pins cycle for cycle against the reference model | formula exactly | `make test TESTS=mb_post_default` |
 | memory BIST repair | a repair found exactly when the exhaustive search of the observed fails finds one, on every directed and random fault map of `mb_repair_random`, and on 1,000 analyses of every spare count from 0 to 4 in `mb_bira` | exact | `make test TESTS="mb_repair_random mb_bira"` |
 | `rtl/` line and branch coverage, `lb_mbist_top` | 100% of lines (562 of 562), 100% of branches (362 of 362), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
-| cover points of the memory BIST test plan | 49 of 49 hit | every one | `make coverage` |
+| cover points of the memory BIST test plan | 54 of 54 hit | every one | `make coverage` |
 | memory BIST formal proofs | remap, functional port and the test bus's free bit ahead of own (without and with POST) full (PDR); analysis covers its fails bounded at depth 32; run length bounded at depth 58 (fixed program) and 36 (free program) | every proof decided and passing | `make formal` |
 | memory BIST deliberate test bugs (mutants) | 30 drawn for the block, all joined: 24 killed, 4 proved equivalent by eqy (m39, m45, m63, m64), 2 waived (m61, m62), all in the last `.ci/run` | at most 2 waived | `make mutants` |
 | `lb_mbist_top` synthesis on ASAP7, 600 MHz, before placement | 23,724 cells (three macros included), 7,100 µm² (3,772 of them macros), worst setup slack +410 ps at the slow corner | no negative slack | `make synth` |
