@@ -182,8 +182,8 @@ cycle n − 3. The table gives the resulting cycles.
    * - POST ends, first idle cycle e
      - high again from cycle e + 3, every memory
    * - ``rst_n`` asserted in cycle c, POST disabled
-     - high again from cycle c + 3 for the memory under test, no change for
-       the others
+     - high again from cycle c + 3 for the memory under test and for a
+       memory whose TAKE slot is c or c − 1, no change for the others
    * - ``rst_n`` asserted in cycle c, POST enabled
      - low from cycle c + 3 until the POST ends, every memory
    * - ``fn_rst_n[m]`` released, first cycle r
@@ -527,12 +527,13 @@ Only the first ELEMENTS elements are checked. When a program has several
 errors the lowest code is shown.
 
 With POST enabled the test bus holds every functional port off after a
-controller reset until the POST ends, so no user reads an unrepaired memory. The hold reaches ``ready`` in the free bits, through the collar's
-synchronizer, so with ``rst_n`` asserted in cycle c, ``ready`` of every memory
-is low from cycle c + 3, and it rises again in cycle e + 3, where e is the
-first cycle with ``busy`` low after the POST. A collar released from
-``fn_rst_n`` while the controller is still in reset keeps ``ready`` low. The
-reset program always passes the check.
+controller reset until the POST ends, so no user reads an unrepaired memory.
+The hold reaches ``ready`` in the free bits, through the collar's synchronizer,
+so with ``rst_n`` asserted in cycle c, ``ready`` of every memory is low from
+cycle c + 3, and it rises again in cycle e + 3, where e is the first cycle with
+``busy`` low after the POST. A collar released from ``fn_rst_n`` while the
+controller is still in reset keeps ``ready`` low. The reset program always
+passes the check.
 
 End
 ---
@@ -549,17 +550,16 @@ An APB write of 1 to ABORT in CTRL in a cycle a with ``busy`` high in cycles a
 and a + 1 aborts the run. No operation is issued in slot a + 1 or later, so the
 last operation reaches its RAM wrapper no later than cycle a + 2. Reads already
 issued are compared as usual, so FAIL_MAP and the fail log take the reads
-issued up to slot a. No record or result is written in slot a + 1 or
-later. ``busy`` stays high through cycle a + T_ABORT and falls in cycle a +
-T_ABORT + 1, with DONE and ABORTED set and PASS and FAIL clear. A memory taken
-at the abort is given back in slot a + T_PASS + 1, so its ``ready`` is high
-again from cycle a + T_PASS + 5, and its contents are undefined. An abort in
-the cycle before a TAKE slot (a = t − 1) takes no memory, but free of the
+issued up to slot a. No record or result is written in slot a + 1 or later.
+``busy`` stays high through cycle a + T_ABORT and falls in cycle
+a + T_ABORT + 1, with DONE and ABORTED set and PASS and FAIL clear. A memory
+taken at the abort is given back in slot a + T_PASS + 1, so its ``ready`` is
+high again from cycle a + T_PASS + 5, and its contents are undefined. An abort
+in the cycle before a TAKE slot (a = t − 1) takes no memory, but free of the
 memory that slot would take is already low in cycle a, so that memory's
-``ready`` is low in cycle a + 3, unless another rule keeps it low longer.
-Every record is left as it
-was or as the run wrote it. An abort while idle, in a start cycle
-or while a run is already aborting does nothing.
+``ready`` is low in cycle a + 3, unless another rule keeps it low longer. Every
+record is left as it was or as the run wrote it. An abort while idle, in a
+start cycle or while a run is already aborting does nothing.
 
 A CTRL write with both START and ABORT set is an abort when busy and does
 nothing when idle, and gives no PSLVERR.
@@ -723,15 +723,14 @@ give-back. With ``rst_n`` asserted in cycle c and POST disabled, ``ready`` of
 the memory under test, and of a memory whose TAKE slot is c or c − 1, is high
 again from cycle c + 3. The ``ready`` of every other memory does not change,
 except that on silicon the memory whose TAKE slot is c + 1 can be low in cycle
-c + 3 alone (section Functional port).
-With POST enabled the reset raises the
+c + 3 alone (section Functional port). With POST enabled the reset raises the
 hold, and every ``ready`` is low from cycle c + 3 until the POST ends (section
 Start). The memory under test is left with undefined contents, and so are its
 spare rows. A memory whose TAKE slot t is cycle c or c − 1 is not yet under
-test, so it keeps its contents. Every record and all functional traffic of the other memories are
-untouched, apart from that hold. After the release, POST runs when enabled.
-An APB access in the first cycle after the release is served from the reset
-values, and with POST enabled that cycle is POST's start cycle.
+test, so it keeps its contents. Every record and all functional traffic of the
+other memories are untouched, apart from that hold. After the release, POST
+runs when enabled. An APB access in the first cycle after the release is served
+from the reset values, and with POST enabled that cycle is POST's start cycle.
 
 A record write is on the test bus in the cycle after the slot REC_SLOT of an
 analysis, and in the cycle after the access phase of a REC_COMMIT. A
