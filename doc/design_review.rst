@@ -477,17 +477,19 @@ marked MB are its findings, except MB6 to MB8, which reviews of the RTL found.
        every cycle in which ``own[m]`` is high. A reset that clears
        ``own[m]`` no longer moves the input of ``ready``, and a reset in
        t − 1 or t moves only ``free[m]``, which the synchronizer takes. An
-       abort in those slots cancels the early fall. ``ready`` still falls in
-       t + 2 and the run length is kept. The outcome of a reset in t − 1 to
+       abort in t − 2 cancels the early fall, and one in t − 1 comes after
+       it and leaves ``free[m]`` low in t − 1 alone. ``ready`` still falls in
+       t + 2 and the run length is kept. The outcome of a reset in t − 2 to
        t + 2, and of an abort in t − 1, is stated in the specification.
      - the collar assertion ``a_own_released``, the controller assertions
        ``a_free`` and ``a_free_before_own``, ``mb_take_reset`` and
        ``mb_take_reset_no_post`` (controller reset swept over t − 3 to t + 3
-       of a TAKE slot), the ``mbist_bus`` and ``mbist_bus_post`` proofs (free
-       low in the two cycles before own rises and while it is high, every
-       memory), the ``mbist_fn_port`` proof (the ``ready`` rule with that
-       bus), ``make elab-lb_mbist_top`` (``syn/mbist_sync_inputs.ys``: the
-       ``ready`` flop reads the bus only through ``own[m]`` and its
+       of a TAKE slot), ``mb_abort_points`` (aborts in t − 2 and t − 1), the
+       ``mbist_bus`` and ``mbist_bus_post`` proofs (free low in the two
+       cycles before own rises and while it is high, every memory), the
+       ``mbist_fn_port`` proof (the ``ready`` rule with that bus),
+       ``make elab-lb_mbist_top`` (``syn/mbist_sync_inputs.ys`` checks that
+       the ``ready`` flop reads the bus only through ``own[m]`` and its
        synchronizer)
 
 Lockstep comparator

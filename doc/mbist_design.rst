@@ -363,7 +363,9 @@ last busy slot s + T, the collars release ``ready`` in cycle s + T + 4, which
 is e + 3 for the first idle cycle e. ``free[m]`` falls two slots ahead of
 ``own[m]`` at a take, rises with the fall of ``own[m]`` at a give-back, and
 resets to ``!post_enable``, the value that the hold and ``own[m]`` give in
-reset (section Reset crossing).
+reset (section Reset crossing). The early fall needs two START or GIVE slots
+before every TAKE slot, so ``lb_mbist_seq`` stops elaboration with an error
+when T_START or T_GIVE is below 2.
 
 Start, abort and results
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -858,7 +860,9 @@ response of memory ``rec_sel``, which the collar has already registered.
 ``make lint`` and ``make elab`` take ``lb_mbist_top`` as a third build with its
 own file list. Elaboration reads the three macros as black boxes from port
 declarations kept under ``syn/``, and the build must have no latch. It then
-runs ``syn/mbist_sync_inputs.ys``, which finds the first flop of every
-``lb_sync`` and fails unless the net on its D pin is driven by a flop of
-``lb_mbist`` and nothing else, one net for each collar (section Reset
-crossing). In the default set the two spare-row arrays hold 896 flops.
+runs ``syn/mbist_sync_inputs.ys`` (section Reset crossing). The script fails
+unless the D pin of the first flop of every ``lb_sync`` is driven by the
+``free[m]`` flop of the collar's own memory and nothing else, and unless the
+D pin of every ``ready`` flop reads the bus only through ``own[m]`` and the
+synchronizer output. In the default set the two spare-row arrays hold 896
+flops.
