@@ -282,8 +282,8 @@ Tests
        slots of memory 0 are t − 2 and t − 1 of memory 1's. In these four
        cases the memory that would be taken gets a request in every cycle,
        and its ``ready`` is checked in t − 1 to t + 4 against the
-       specification's Abort section: high throughout after an abort in
-       t − 2, and low in t + 2 alone after one in t − 1.
+       specification's Abort section. It must stay high after an abort in
+       t − 2 and be low in t + 2 alone after one in t − 1.
    * - ``mb_take_reset``, ``mb_take_reset_no_post``
      - two-cycle controller resets next to a TAKE slot and where the
        ``ready`` rule gives a short pulse, with a request on every port in
@@ -306,11 +306,13 @@ Cover points
 
 The cover points of the test plan are ``cover property`` statements of
 ``lb_mbist_tb_cover``, which the testbench top instantiates beside the design.
-It reads no RTL signal. The reset, fail map and fail log points are taken at
+It reads no RTL signal. The points of resets in mid-run and in mid-traffic and
+of the access after them, and the fail map and fail log points, are taken at
 the pins: the resets, ``busy``, the functional handshakes and the APB read data
 of FAIL_MAP and LOG_COUNT. The others need what only the testbench knows, so
-the environment counts them in the interface when a run ends, and a point is
-hit in the cycle after its count moves. These events come from the model of the
+the environment and the tests count them in the interface, and a point is hit
+in the cycle after its count moves. The reset cases are counted at the reset or
+once the test has checked them, and the events below come from the model of the
 run, which the register checks hold equal to the design, and from the fault
 lists of the RAM model:
 
@@ -327,9 +329,10 @@ lists of the RAM model:
   end class can only be the first END slot, because busy must still be high in
   a + 1. An abort in cycle t − 1 of a TAKE slot t cancels that take, and it
   also hits a point of its own.
-* A controller reset is placed against the TAKE slot t of each memory that
-  the run in progress has reached or is about to reach, from the model's
-  schedule.
+* A controller reset is placed, when it is asserted, against the TAKE slot t
+  of each memory that the run in progress has reached or is about to reach,
+  from the model's schedule. Every other event is counted when the run
+  ends.
 
 A reset is in mid-run when ``busy`` was high in the cycle before its
 assertion, and in mid-traffic when a functional request was accepted in that
@@ -543,7 +546,7 @@ rules are worth naming because they are easy to miss.
   POST), and the testbench counts free as high in that cycle, which is the
   specification's reading for simulation. The memory under test is then ready
   again from cycle c + 3, and every cycle is checked, cycle c included. Near a
-  TAKE slot t this gives the outcomes that the specification lists: with
+  TAKE slot t this gives the outcomes that the specification lists. With
   ``rst_n`` asserted in t − 1 or earlier ``ready`` stays high, and with
   ``rst_n`` asserted in t, t + 1 or t + 2 it is low from t + 2 to c + 2 and
   high from c + 3. The memory keeps its contents after a reset in t
@@ -595,7 +598,7 @@ harness of ``dv/formal`` and as concurrent assertions that the test
    * - ``mbist_bus``
      - On the sequencer alone with 8 memories and POST disabled, with free
        start pin, APB start, abort, controller reset, program, pass lengths
-       and fails: for every memory, ``free`` is low in every cycle in which
+       and fails. For every memory, ``free`` is low in every cycle in which
        ``own`` is high and in the two cycles before ``own`` rises, ``free``
        is high exactly as the RTL assertion ``a_free`` gives it, and a
        ``free`` that is low with neither ``own`` nor the hold set is followed
@@ -640,17 +643,17 @@ harness of ``dv/formal`` and as concurrent assertions that the test
        length, and never longer than T with every verify pass.
      - bounded, depth 36, which completes runs of T up to 34
 
-The bus proofs and ``mbist_fn_port`` split the reset crossing between them.
-The bus proofs check the controller's ``own`` and ``free`` as the collars
-sample them, reset cycles included, and the collar harness drives the test
-bus with no more than that rule: ``own`` rises only after two cycles of
+The bus proofs and ``mbist_fn_port`` split the reset crossing between them. The
+bus proofs check the controller's ``own`` and ``free`` as the collars sample
+them, reset cycles included, and the collar harness drives the test bus with no
+more than that rule. In the harness ``own`` rises only after two cycles of
 ``free`` low, ``free`` stays low while ``own`` is high, and a controller reset
-in any cycle clears ``own`` and leaves ``free`` to the hold (high without
-POST, low with it). So whenever a controller reset can clear ``own``, the
-synchronizer output is already low and the ``ready`` flop loads low either
-way. Note that under this rule a collar whose ``ready`` flop loads the
-synchronizer output alone passes ``mbist_fn_port`` as well, because ``own``
-is never high while that output is.
+in any cycle clears ``own`` and leaves ``free`` to the hold (high without POST,
+low with it). So whenever a controller reset can clear ``own``, the
+synchronizer output is already low and the ``ready`` flop loads low either way.
+Note that under this rule a collar whose ``ready`` flop loads the synchronizer
+output alone passes ``mbist_fn_port`` as well, because ``own`` is never high
+while that output is.
 
 The bus harness keeps the inputs as the register file and the address
 generator give them: a start only when it is not blocked, a commit only while
@@ -1251,7 +1254,10 @@ Known issues
        run tracker and the test thread both write the expected flags, the
        hold windows and the record copies (8 variables), the tracker at clock
        edges and only while its epoch is current, the test thread 1 ns after a
-       rising edge.
+       rising edge. The expected free window (``free_low_from`` and
+       ``free_low_until``) came after that search. Its writers were read, and
+       they are the two of the own window (``own_from`` and ``own_until``), at
+       the same points of the cycle.
    * - m61 waived
      - It changes only the bits from D up to C of a verify-pass operation,
        which the collar drops on writes and the compare masks on reads. An eqy

@@ -339,7 +339,7 @@ candidates that were measured.
 | memory BIST repair | a repair found exactly when the exhaustive search of the observed fails finds one, on every directed and random fault map of `mb_repair_random`, and on 1,000 analyses of every spare count from 0 to 4 in `mb_bira` | exact | `make test TESTS="mb_repair_random mb_bira"` |
 | `rtl/` line and branch coverage, `lb_mbist_top` | 100% of lines (562 of 562), 100% of branches (362 of 362), with the exclusions of `dv/coverage_waivers` | 90% each | `make coverage` |
 | cover points of the memory BIST test plan | 49 of 49 hit | every one | `make coverage` |
-| memory BIST formal proofs | remap, functional port and the test bus's free bit ahead of own (without and with POST) full (PDR); analysis covers its fails bounded at depth 32; run length bounded at depth 58 (fixed program) and 36 (free program) | every proof decided and passing | `make formal` |
+| memory BIST formal proofs | the proofs of the remap, the functional port and the test bus's free bit ahead of own (without and with POST) are full (PDR). The proof that the analysis covers its fails is bounded at depth 32, and the run-length proofs at depth 58 (fixed program) and 36 (free program) | every proof decided and passing | `make formal` |
 | memory BIST deliberate test bugs (mutants) | 30 drawn for the block, all joined: 24 killed, 4 proved equivalent by eqy (m39, m45, m63, m64), 2 waived (m61, m62), all in the last `.ci/run` | at most 2 waived | `make mutants` |
 | `lb_mbist_top` synthesis on ASAP7, 600 MHz, before placement | 23,724 cells (three macros included), 7,100 µm² (3,772 of them macros), worst setup slack +410 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mbist_top` layout, slow and fast corners | routed: 27,312 standard cells and the three macros, 3,635 µm² of standard cells, every net routed, 0 router DRC violations, worst setup slack +59.1 ps (WC) and +351.2 ps (BC), worst hold slack +35.7 ps (WC) and +18.6 ps (BC) | every net routed, no DRC violation, no negative slack | `make pnr` |
@@ -469,7 +469,13 @@ split of the undetected faults.
   lowers `trst_n` in the time step of the `tck` edge that leaves Update-DR, a
   race with the design that the test tolerates, because it accepts either
   outcome. The files of the `lb_mfg` gate-level test came after both searches
-  and were not searched.
+  and were not searched. The memory BIST environment's expected free window
+  (`free_low_from` and `free_low_until`) and the changed `mb_take_reset` and
+  `mb_abort_points` also came after both searches, and their writers were
+  read in the same way. The free window has the same two writers as the own
+  window (`own_from` and `own_until`), the run tracker and a controller
+  reset, at the same points of the cycle, and the two tests add no variable
+  with a second writer.
 - The `lb_mfg` gate-level test (`make gls-mfg`) runs while the default POST
   waits for a grant that never comes, so every register write over JTAG is
   refused. It checks the TAP, JTAG reads and the refusals on gates, but not a
