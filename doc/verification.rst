@@ -1399,7 +1399,7 @@ equivalent, and eqy reported it.
        matters in ``lb_core``. No proof of the pair was made.
 
 In the last two-core run of ``.ci/run`` (section Continuous integration),
-``make mutants`` ran the rows of all three blocks in 1,266 s. Of the logic
+``make mutants`` ran the rows of all three blocks in 2,242 s. Of the logic
 BIST's 30 it killed 24, proved m11, m23, m30 and m32 equivalent and printed
 the two waivers.
 
@@ -1637,8 +1637,8 @@ proof.
 The table gives the last run of ``.ci/run``, from a fresh clone with an empty
 HOME, pinned to two cores of the 8-core build machine with ``taskset``, so that
 ``nproc`` and the runners saw two, while the other cores finished a layout
-and ran a gate-level test. The run ended with 204 passed and
-0 failed in 2,980 s, and used 5,755 s of CPU (user and system, from
+and ran simulations. The run ended with 204 passed and
+0 failed in 5,633 s, and used 11,077 s of CPU (user and system, from
 ``time``).
 
 .. list-table::
@@ -1652,27 +1652,30 @@ and ran a gate-level test. The run ended with 204 passed and
      - 0 to 1 s
      - ``.ci/run``
    * - ``make test``
-     - 1,392 s (112 tests, 2,728 s of CPU)
+     - 3,010 s (112 tests, 5,905 s of CPU)
      - ``.ci/run``
    * - ``make elab``, ``make coverage``
-     - 5 s, 1 s
+     - 10 s, 2 s
      - ``.ci/run``
    * - ``make formal``
-     - 300 s (19 proofs, two of them known issues)
+     - 337 s (21 proofs, two of them known issues)
      - ``.ci/run``
    * - ``make mutants`` (90 mutants, 9 eqy proofs)
-     - 1,266 s
+     - 2,242 s
      - ``.ci/run``
    * - whole run, with the installs
-     - 2,980 s
+     - 5,633 s
      - ``.ci/run``
 
-The run ends well inside the two hours that a run may take on two cores, but
-it misses the aims of half an hour in all and ten minutes for lint, test and
-elab. ``make test`` and ``make mutants`` take most of the time. The longest
-tests (``post_retry``, ``netlist_sig_default``, ``cut``, ``mb_bira``,
-``post_default`` and ``regacc``) take 140 to 320 s of CPU each, builds
-included, and every mutant builds and runs its unit test again. ``make
+The run ends inside the two hours that a run may take on two cores, with
+26 minutes to spare, but it misses the aims of half an hour in all and ten
+minutes for lint, test and elab. ``make test`` and ``make mutants`` take most
+of the time. The longest tests (``post_retry``, ``netlist_sig_default``,
+``cut``, ``post_default``, ``regacc`` and ``mb_bira``) took 320 to 713 s of
+CPU each in this run, against 140 to 320 s in an earlier two-core run of
+nearly the same tree (2,980 s in all), although the logic BIST's RTL and
+tests did not change in between. Every mutant builds and runs its unit test
+again. ``make
 formal`` is set by the ``jtag`` proof, which always runs to its 300 s limit.
 
 The build changes were measured on the shared 8-core machine with
@@ -2269,9 +2272,10 @@ Known issues
        ``lb_core`` did not decide within the time a mutant may take (see
        Mutants).
    * - CI aims missed on two cores
-     - ``.ci/run`` takes 2,980 s on two cores, well inside two hours, but
-       misses the aims of half an hour in all and ten minutes for lint, test
-       and elab, which take about 23 minutes (see Continuous integration).
+     - ``.ci/run`` took 5,633 s on two cores in its last measurement, inside
+       two hours, but misses the aims of half an hour in all and ten minutes
+       for lint, test and elab, which took about 51 minutes (see Continuous
+       integration).
    * - request edge of the JTAG bridge not proven
      - The JTAG proofs check that no access is lost or performed twice and
        the RESULT bounds, but not the ``tck`` edge at which a request rises.

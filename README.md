@@ -356,7 +356,7 @@ candidates that were measured.
 | `lb_lockstep_top` layout, slow and fast corners | routed: 8,838 cells (1,412 of them hold buffers), 1,281 µm², every net routed, 0 router DRC violations, worst setup slack +69.0 ps (WC) and +407.4 ps (BC), worst hold slack +30.9 ps (WC) and +19.7 ps (BC) | every net routed, no DRC violation, no negative slack | `make pnr` |
 | synthesized `lb_lockstep_top`, self-test, traffic and a mismatch (Verilator) | `main_rst_n` at r + 85, 400 full-rate requests each handed over in 5 cycles, a mismatch on the pair in t + 5 with the 4 requests from it on dropped, STATUS, SYNDROME and COUNT as specified (3,867 cycles, 27,590 checks) | correct | `make gls` |
 | synthesized `lb_lockstep_top` started from X (Icarus) | every control output known from the reset on (3,003 cycles, 2 core releases) | known | `make gls` |
-| `.ci/run` from a fresh clone with an empty HOME, pinned to two cores | 2,980 s: 204 passed, 0 failed (lint 1 s a build, test 1,392 s with 112 tests, elab 5 s, coverage 1 s, formal 300 s, mutants 1,266 s with 85 counted and 5 waived), 5,755 s of CPU | well inside two hours on two cores, aim half an hour (missed), ten minutes for lint, test and elab (missed) | `.ci/run` |
+| `.ci/run` from a fresh clone with an empty HOME, pinned to two cores | 5,633 s: 204 passed, 0 failed (lint 1 to 2 s a build, test 3,010 s with 112 tests, elab 10 s, coverage 2 s, formal 337 s, mutants 2,242 s with 85 counted and 5 waived), 11,077 s of CPU | inside two hours on two cores, aim half an hour (missed), ten minutes for lint, test and elab (missed) | `.ci/run` |
 
 ## Known issues
 
@@ -480,8 +480,10 @@ split of the undetected faults.
   waits for a grant that never comes, so every register write over JTAG is
   refused. It checks the TAP, JTAG reads and the refusals on gates, but not a
   performed JTAG write.
-- `.ci/run` takes 2,980 s on two cores, well inside two hours, but it misses
-  the aims of half an hour in all and ten minutes for lint, test and elab
-  (about 23 minutes). The longest tests are the exact-cycle POST runs and the
+- `.ci/run` took 5,633 s on two cores in its last measurement, inside two
+  hours, but it misses the aims of half an hour in all and ten minutes for
+  lint, test and elab (about 51 minutes). An earlier measurement of nearly the
+  same tree took 2,980 s, and the logic BIST tests, which did not change in
+  between, took about twice the CPU time in the last one. The longest tests are the exact-cycle POST runs and the
   builds of the field and manufacturing testbenches, and `make formal` spends
   300 s on the undecided `jtag` proof.
