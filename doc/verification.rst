@@ -1216,6 +1216,12 @@ from that test's own coverage data after a full ``make test``.
    * - ``cp_regacc_abandoned``
      - a REGACC scan captures RESULT 3 (abandoned)
      - ``regacc``
+   * - ``cp_regacc_busy_read``
+     - a REGACC scan captures RESULT 1 for a read
+     - ``regacc``
+   * - ``cp_regacc_abandoned_read``
+     - a REGACC scan captures RESULT 3 for a read
+     - ``regacc``
 
 Gate-level tests
 ----------------

@@ -95,14 +95,18 @@ module lb_mfg_cover_tap #(
   // RESULT of the access before, as captured by a REGACC scan
   logic       regacc_capture_now;
   logic [1:0] result;
+  logic       write;
 
   assign regacc_capture_now = trst_n && state == CAPTURE_DR && ir == INSTR_REGACC;
   assign result = regacc_capture[REGACC_W-1-:2];
+  assign write = regacc_capture[REGACC_W-3];
 
   `LB_COVER(cp_regacc_done, regacc_capture_now && result == 2'd0)
   `LB_COVER(cp_regacc_busy, regacc_capture_now && result == 2'd1)
   `LB_COVER(cp_regacc_refused, regacc_capture_now && result == 2'd2)
   `LB_COVER(cp_regacc_abandoned, regacc_capture_now && result == 2'd3)
+  `LB_COVER(cp_regacc_busy_read, regacc_capture_now && result == 2'd1 && !write)
+  `LB_COVER(cp_regacc_abandoned_read, regacc_capture_now && result == 2'd3 && !write)
 
 endmodule
 

@@ -168,8 +168,9 @@
     logic [31:0] expected;
     jtag_access(1'b0, addr, '0, reply);
     if (!lb_mfg_regs::mfg_mapped(addr)) begin
-      sb.check(reply.result == RESULT_REFUSED, edge_count,
-               $sformatf("JTAG read of unmapped %h: result %0d", addr, reply.result));
+      sb.check(reply.result == RESULT_REFUSED && reply.data == '0, edge_count,
+               $sformatf("JTAG read of unmapped %h: result %0d data %h", addr, reply.result,
+                         reply.data));
       return;
     end
     expected = read_expected(addr);

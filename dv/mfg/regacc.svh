@@ -107,6 +107,7 @@
     end
     read_program();
     regacc_busy();
+    regacc_busy_read();
 
     // Back to a legal program
     write_program(CFG.post);
@@ -140,6 +141,33 @@
     regs.store(ADDR_RETRY_DELAY, 32'h0000_0BAD);
     apb_read_check(ADDR_TIMER_PERIOD);
     apb_read_check(ADDR_RETRY_DELAY);
+  endtask
+
+  // The same for a read, after a read of ID has left non-zero data in the bridge. A read
+  // captures zero data while busy.
+  task automatic regacc_busy_read();
+    lb_mfg_regacc_t reply;
+    logic [JTAG_DR_W-1:0] ignored;
+    logic [JTAG_DR_W-1:0] bits;
+    jtag_read_check(ADDR_ID);
+    if (ir_loaded != IR_REGACC) jtag_ir(IR_REGACC);
+    u_jtag.dr_scan_pair(REGACC_W, JTAG_DR_W'(regacc_request(1'b0, ADDR_TIMER_PERIOD, '0)),
+                        JTAG_DR_W'(regacc_request(1'b0, ADDR_RETRY_DELAY, '0)), ignored, bits);
+    reply = bits[REGACC_W-1:0];
+    sb.check(reply.result == RESULT_BUSY && !reply.write &&
+             reply.addr == ADDR_TIMER_PERIOD[APB_ADDR_W-1:2] && reply.data == '0, edge_count,
+             $sformatf("capture right after the update of a read: result %0d for %s %h data %h",
+                       reply.result, reply.write ? "write" : "read", {reply.addr, 2'b00},
+                       reply.data));
+    u_jtag.idle(JTAG_IDLE);
+    regacc_scan(regacc_request(1'b0, ADDR_ID, '0), reply);
+    u_jtag.idle(JTAG_IDLE);
+    sb.check(reply.result == RESULT_DONE && !reply.write &&
+             reply.addr == ADDR_RETRY_DELAY[APB_ADDR_W-1:2] &&
+             reply.data == read_expected(ADDR_RETRY_DELAY), edge_count,
+             $sformatf("second read of the pair: result %0d for %s %h data %h, expected %h",
+                       reply.result, reply.write ? "write" : "read", {reply.addr, 2'b00},
+                       reply.data, read_expected(ADDR_RETRY_DELAY)));
   endtask
 
   // While a run is busy: writes refused except CTRL without START, reads served
@@ -353,6 +381,44 @@
              $sformatf("after the release: result %0d for %h", reply.result, {reply.addr, 2'b00}));
     settle_after_reset();
     apb_read_check(FIRST_CYCLE_TARGET);
+
+    // A read held in reset, after a read of ID has left non-zero data in the bridge. Until
+    // tck sees the report withdrawn the read is busy, so the update of the scan that
+    // captures it in reset is ignored and the next capture still shows the read.
+    jtag_read_check(ADDR_ID);
+    @(posedge clk);
+    #(0.3ns);
+    rst_n = 1'b0;
+    regacc_scan(regacc_request(1'b0, FIRST_CYCLE_TARGET, '0), ignored);
+    u_jtag.idle(JTAG_IDLE);
+    regacc_scan(regacc_request(1'b0, ADDR_ID, '0), reply);
+    sb.check(reply.result == RESULT_BUSY && !reply.write &&
+             reply.addr == FIRST_CYCLE_TARGET[APB_ADDR_W-1:2] && reply.data == '0, edge_count,
+             $sformatf("read in reset: result %0d for %s %h data %h", reply.result,
+                       reply.write ? "write" : "read", {reply.addr, 2'b00}, reply.data));
+    #(0.3ns);
+    rst_n = 1'b1;
+    reset_release_edge = edge_count + 1;
+    reset_shadow();
+
+    // JTAG_IDLE is far beyond the 4 tck plus 6 clk periods in which tck sees the report
+    // withdrawn, so this update is served
+    u_jtag.idle(JTAG_IDLE);
+    regacc_scan(regacc_request(1'b0, ADDR_ID, '0), reply);
+    u_jtag.idle(JTAG_IDLE);
+    sb.check(reply.result == RESULT_ABANDONED && !reply.write &&
+             reply.addr == FIRST_CYCLE_TARGET[APB_ADDR_W-1:2] && reply.data == '0, edge_count,
+             $sformatf("read in reset, after the release: result %0d for %s %h data %h",
+                       reply.result, reply.write ? "write" : "read", {reply.addr, 2'b00},
+                       reply.data));
+    regacc_scan(regacc_request(1'b0, ADDR_ID, '0), reply);
+    u_jtag.idle(JTAG_IDLE);
+    sb.check(reply.result == RESULT_DONE && !reply.write && reply.addr == ADDR_ID[APB_ADDR_W-1:2] &&
+             reply.data == read_expected(ADDR_ID), edge_count,
+             $sformatf("first read after the release: result %0d for %s %h data %h",
+                       reply.result, reply.write ? "write" : "read", {reply.addr, 2'b00},
+                       reply.data));
+    settle_after_reset();
 
     // The TAP reset: an access from the first tck edge after trst_n rises, with APB traffic
     fork
