@@ -1347,6 +1347,12 @@ like m17. When the read view of ``lb_acc`` was rewritten as a registered word
 select, the old texts of m15, m24, m26, m28 and m31 were gone, and the draw
 replaced those five data rows with m32 to m36.
 
+Rows named r are one-line faults that were reported rather than drawn. The
+draw neither counts them among a block's 30 nor replaces them, and ``make
+mutants`` runs them with the drawn rows. r01 makes the update of a REGACC read
+load ones into the read data of the bridge instead of zero, which a capture
+shows while the read is busy and after it is abandoned.
+
 ``make mutants`` runs the rows of the units listed in
 ``dv/mutant_units.list``, each added once its own tests passed. The draw takes
 lines from every unit, so ``compact`` and ``decomp`` were added when m35 was
@@ -1375,6 +1381,10 @@ equivalent, and eqy reported it.
      - ``tap`` (refused start flag)
      - STATUS bit 6 must keep its value through other accesses, accepted or
        refused, and through a read of CTRL with bit 0 set.
+   * - r01
+     - ``regacc`` (read data of a busy and an abandoned read)
+     - A REGACC capture must give zero data for a read while it is busy and
+       after it is abandoned, as for a refused read.
    * - m11
      - eqy, ``lb_occ.eqy``
      - The window counter is read only in the window state, which is entered

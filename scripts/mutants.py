@@ -471,8 +471,9 @@ def draw(root, count):
 
 
 def draw_block(root, count, block, kept, taken, next_id, added):
-    """Add rows of one block up to its count, half of them control, from next_id on."""
-    own = [row for row in kept if block_of(row.file) == block]
+    """Add rows of one block up to its count, half of them control, from next_id on. Rows
+    named r are reported faults, which the draw neither counts nor replaces."""
+    own = [row for row in kept if block_of(row.file) == block and row.id.startswith("m")]
     quota = {"control": count // 2 - sum(row.kind == "control" for row in own),
              "data": count - count // 2 - sum(row.kind == "data" for row in own)}
     if quota["control"] <= 0 and quota["data"] <= 0:
