@@ -365,6 +365,14 @@ weakness found, with its reason. Lindsborg-LBIST verification and Lindsborg
 memory BIST verification, sections Known issues, give the detail and the cause
 split of the undetected faults.
 
+- No test checks the captured DATA of a refused JTAG write, which the
+  specification gives as the written data, and the write held in `rst_n` in
+  `regacc` accepts RESULT 1 or 3 in reset where the read beside it checks
+  RESULT 1 alone. The unit test `tap` checks no busy or abandoned read.
+- The example of the JTAG reset paragraph of the interface specification (an
+  Update-DR taken while `rst_n` is held low reads RESULT 3) gives the result
+  after the release, which the sentence does not say, while the capture in
+  reset reads RESULT 1.
 - Transition test coverage is 71.21% on the full list of the shipped program
   (`make faults-full`, 73.39% on its 2,000-fault sample) against 85%, after
   three rounds of levers, and no further attempt was made. Of the 117,805
