@@ -665,9 +665,27 @@ module lb_tap_tb
     regacc_scan(1'b0, A_ID, '0, captured);
     check(captured.result === RESULT_BUSY && captured.write && captured.addr == A_SHIFT >> 2,
           $sformatf("capture right after update gave RESULT %0d", captured.result));
+    check(captured.data === 32'h0003_0055, $sformatf(
+          "write in flight captured DATA %08h, expected the written 00030055", captured.data));
     u_bfm.idle(IDLE_AFTER_UPDATE);
     expect_next = model_access(1'b0, A_ID, '0, 1'b1);
     regacc(1'b0, A_SHIFT, '0, "after busy capture");
+    regacc(1'b0, A_ID, '0, "flush");
+
+    // A read in flight captures DATA zero, right after a read that returned ID
+    regacc_scan(1'b0, A_SHIFT, '0, captured);
+    check(captured === expect_next && captured.data !== '0, $sformatf(
+          "read before a busy read captured %0d/%08h, expected %0d/%08h", captured.result,
+          captured.data, expect_next.result, expect_next.data));
+    expect_next = model_access(1'b0, A_SHIFT, '0, 1'b1);
+    regacc_scan(1'b0, A_ID, '0, captured);
+    check(captured.result === RESULT_BUSY && captured.write === 1'b0
+          && captured.addr == A_SHIFT >> 2 && captured.data === '0, $sformatf(
+          "read right after update captured %0d/%b/%03h/%08h, expected 1/0/%03h/00000000",
+          captured.result, captured.write, captured.addr << 2, captured.data, A_SHIFT));
+    u_bfm.idle(IDLE_AFTER_UPDATE);
+    expect_next = model_access(1'b0, A_ID, '0, 1'b1);
+    regacc(1'b0, A_SHIFT, '0, "after busy read capture");
     regacc(1'b0, A_ID, '0, "flush");
   endtask
 
@@ -853,38 +871,45 @@ module lb_tap_tb
     check(performed > 0 && dropped > 0, "TAP resets did not cover both outcomes");
   endtask
 
+  // clk reset in the cycle in which the access just updated reaches a phase of
+  // the handshake
+  task automatic reset_in_phase(int phase);
+    bit seen;
+    seen = 1'b0;
+    while (!seen) begin
+      @(posedge clk);
+      #0.1;
+      case (phase)
+        0, 4: seen = u_bridge.request_q && !u_bridge.request_seen && !jtag_valid;
+        1, 5: seen = jtag_valid;
+        2: seen = u_bridge.acknowledge_q && u_bridge.request_q;
+        default: seen = u_bridge.acknowledge_q && !u_bridge.request_q;
+      endcase
+    end
+    // The reset comes before the end of the cycle in which the phase was seen
+    #(CLK_PERIOD * $urandom_range(0, 85) / 100.0);
+    clk_reset($urandom_range(1, 5));
+  endtask
+
   // clk reset at each phase of the handshake. An access that has not reached
   // tck as done is never performed after the reset, and captures RESULT 3.
   // Phases 4 and 5 repeat 0 and 1 with a JTAG start.
   task automatic test_clk_reset_phases();
     regacc_t captured;
+    regacc_t performed;
     int addr;
     logic [31:0] data;
-    bit seen;
     int accepts_before;
+    int read_takes;
+    int read_abandons;
     for (int phase = 0; phase < 6; phase++) begin
       for (int repeat_index = 0; repeat_index < 6; repeat_index++) begin
         addr = (phase >= 4) ? A_CTRL : rw_addresses[$urandom_range(1, rw_addresses.size() - 1)];
         data = (phase >= 4) ? 32'h0000_0003 : $urandom;
         accepts_before = jtag_accepts;
         regacc_scan(1'b1, addr, data, captured);
-        seen = 1'b0;
         fork
-          begin
-            while (!seen) begin
-              @(posedge clk);
-              #0.1;
-              case (phase)
-                0, 4: seen = u_bridge.request_q && !u_bridge.request_seen && !jtag_valid;
-                1, 5: seen = jtag_valid;
-                2: seen = u_bridge.acknowledge_q && u_bridge.request_q;
-                default: seen = u_bridge.acknowledge_q && !u_bridge.request_q;
-              endcase
-            end
-            // The reset comes before the end of the cycle in which the phase was seen
-            #(CLK_PERIOD * $urandom_range(0, 85) / 100.0);
-            clk_reset($urandom_range(1, 5));
-          end
+          reset_in_phase(phase);
           u_bfm.idle(IDLE_AFTER_UPDATE + 2);
         join
         u_bfm.idle(IDLE_AFTER_UPDATE);
@@ -914,6 +939,60 @@ module lb_tap_tb
         regacc(1'b0, A_ID, '0, "flush");
       end
     end
+
+    // Reads through phases 0 to 3. The register holds a non-zero word and the
+    // read before returned ID, so an abandoned read must clear DATA.
+    read_takes    = 0;
+    read_abandons = 0;
+    for (int phase = 0; phase < 4; phase++) begin
+      for (int repeat_index = 0; repeat_index < 6; repeat_index++) begin
+        addr = rw_addresses[$urandom_range(1, rw_addresses.size() - 1)];
+        do data = $urandom; while ((data & rw_mask(addr)) == '0);
+        regacc(1'b1, addr, data, "write before a read in a clk reset");
+        regacc(1'b0, A_ID, '0, "ID before a read in a clk reset");
+        regacc_scan(1'b0, addr, '0, captured);
+        check(captured === expect_next, "capture before a read in a clk reset");
+        performed = model_access(1'b0, addr, '0, 1'b1);
+        fork
+          reset_in_phase(phase);
+          u_bfm.idle(IDLE_AFTER_UPDATE + 2);
+        join
+        u_bfm.idle(IDLE_AFTER_UPDATE);
+        regacc_scan(1'b0, A_ID, '0, captured);
+        check(captured.write === 1'b0 && captured.addr == addr >> 2, $sformatf(
+              "read phase %0d: capture names another access", phase));
+        case (phase)
+          2:
+          check(captured.result === RESULT_ABANDONED || captured.result === RESULT_DONE,
+                $sformatf("read phase 2: RESULT %0d", captured.result));
+          3:
+          check(captured.result === RESULT_DONE, $sformatf(
+                "read phase 3: RESULT %0d, expected 0", captured.result));
+          default:
+          check(captured.result === RESULT_ABANDONED, $sformatf(
+                "read phase %0d: RESULT %0d, expected 3", phase, captured.result));
+        endcase
+        if (captured.result === RESULT_ABANDONED) begin
+          read_abandons++;
+          model_abandoned = 1'b1;
+          check(captured.data === '0, $sformatf(
+                "read phase %0d: abandoned read of %03h captured DATA %08h, expected 00000000",
+                phase, addr, captured.data));
+        end else if (captured.result === RESULT_DONE) begin
+          read_takes++;
+          check(captured.data === performed.data, $sformatf(
+                "read phase %0d: read of %03h captured DATA %08h, model %08h", phase, addr,
+                captured.data, performed.data));
+        end
+        expect_next  = model_access(1'b0, A_ID, '0, 1'b1);
+        expect_valid = 1'b1;
+        u_bfm.idle(IDLE_AFTER_UPDATE);
+        apb_read_check(addr, "after a clk reset in a read");
+        regacc(1'b0, addr, '0, "read after a clk reset");
+        regacc(1'b0, A_ID, '0, "flush");
+      end
+    end
+    $display("clk reset in a read: %0d results taken, %0d abandoned", read_takes, read_abandons);
     status_scan("abandoned flag");
 
     // Test-Logic-Reset clears the abandoned flag
