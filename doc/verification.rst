@@ -1351,7 +1351,9 @@ Rows named r are one-line faults that were reported rather than drawn. The
 draw neither counts them among a block's 30 nor replaces them, and ``make
 mutants`` runs them with the drawn rows. r01 makes the update of a REGACC read
 load ones into the read data of the bridge instead of zero, which a capture
-shows while the read is busy and after it is abandoned.
+shows while the read is busy and after it is abandoned. Its row runs ``tap``,
+which catches it in the busy read and in reads through the ``clk`` reset
+phases, and ``regacc`` catches it at the ``lb_mfg`` ports.
 
 ``make mutants`` runs the rows of the units listed in
 ``dv/mutant_units.list``, each added once its own tests passed. The draw takes
@@ -1382,7 +1384,7 @@ equivalent, and eqy reported it.
      - STATUS bit 6 must keep its value through other accesses, accepted or
        refused, and through a read of CTRL with bit 0 set.
    * - r01
-     - ``regacc`` (read data of a busy and an abandoned read)
+     - ``tap``, also ``regacc`` (read data of a busy and an abandoned read)
      - A REGACC capture must give zero data for a read while it is busy and
        after it is abandoned, as for a refused read.
    * - m11

@@ -328,7 +328,7 @@ candidates that were measured.
 | `rtl/` line and branch coverage, `lb_mfg` | 100% of lines (609 of 609), 100% of branches (455 of 455), same | 90% each | `make coverage` |
 | cover points of the logic BIST test plan | 70 of 70 hit | every one | `make coverage` |
 | logic BIST formal proofs (SymbiYosys) | kill path, isolation and start arbitration full (PDR), capture window full (k-induction, k = 8), JTAG access with a periodic `tck` of 10 to 12 `clk` periods (depth 264) and of 24 (depth 528). JTAG access with a free `tck` is undecided within CI's 300 s, and with both clocks free it fails on the specification's RESULT 3 bound when the clock ratio changes within a reset report (both known issues) | every proof decided and passing | `make formal` |
-| logic BIST deliberate test bugs (mutants) | 30 drawn: 24 killed, 4 proved equivalent by eqy, 2 waived; 1 reported row (r01) killed by `regacc` (`python3 scripts/mutants.py run r01`) | at most 2 waived | `make mutants` |
+| logic BIST deliberate test bugs (mutants) | 30 drawn: 24 killed, 4 proved equivalent by eqy, 2 waived; 1 reported row (r01) killed by `tap` (`python3 scripts/mutants.py run r01`), which `regacc` also fails on | at most 2 waived | `make mutants` |
 | `lb_field` synthesis on ASAP7, 600 MHz, before placement | 19,121 cells, 2,640 µm², worst setup slack +412 ps at the slow corner | no negative slack | `make synth` |
 | `lb_mfg` synthesis, same, with `tck` at 25 MHz | 22,931 cells, 3,277 µm², worst setup slack +404 ps at the slow corner | no negative slack | `make synth` |
 | `lb_field` layout on ASAP7, 600 MHz, slow (WC) and fast (BC) corners | routed: 19,933 cells, 2,800 µm², every net routed, 0 router DRC violations, worst setup slack +30.4 ps (WC) and +376.6 ps (BC), worst hold slack +61.7 ps (WC) and +27.9 ps (BC) | every net routed, no DRC violation, no negative slack | `make pnr` |
@@ -368,7 +368,7 @@ split of the undetected faults.
 - No test checks the captured DATA of a refused JTAG write, which the
   specification gives as the written data, and the write held in `rst_n` in
   `regacc` accepts RESULT 1 or 3 in reset where the read beside it checks
-  RESULT 1 alone. The unit test `tap` checks no busy or abandoned read.
+  RESULT 1 alone.
 - The example of the JTAG reset paragraph of the interface specification (an
   Update-DR taken while `rst_n` is held low reads RESULT 3) gives the result
   after the release, which the sentence does not say, while the capture in
